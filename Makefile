@@ -16,8 +16,11 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test unit top clean
+.PHONY: all ci lint elab test unit top mutants clean
 all: lint elab test
+
+# Everything CI runs on a landing
+ci: lint elab test mutants
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -39,6 +42,12 @@ lint:
 
 elab:
 	bash scripts/elab.sh $(RTL_F) $(BUILD)/elab
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line test bugs, each applied to a copy of the tree
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

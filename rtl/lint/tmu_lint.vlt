@@ -1,0 +1,15 @@
+// ============================================================================
+// tmu_lint.vlt : Verilator lint waivers with their reasons
+// ============================================================================
+
+`verilator_config
+
+// The package holds constants for every unit, and each unit uses a subset.
+lint_off -rule UNUSEDPARAM -file "*tmu_pkg.sv"
+
+// Package helper functions take whole descriptor fields and read only some bits.
+lint_off -rule UNUSEDSIGNAL -file "*tmu_pkg.sv"
+
+// Concurrent assertions read the reset in their disable condition, which the
+// linter counts as a synchronous use of the asynchronous reset.
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants_draw.py : draw mutant lines with shuf and append table rows
+# ============================================================================
+"""Draw one unit's share of the mutant table.
+
+Candidate lines are the logic lines of the unit's files that one of the fixed
+operators can change. shuf picks them with a fixed random source, so a draw is
+repeatable. Rows are only ever appended to the table.
+"""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+HEADER = "id\tfile\tline\tclass\toperator\told\tnew\ttest\n"
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("gt-to-ge", r"(?<![->=])>(?![>=])", ">="),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?![&|^])", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+]
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
+                  r"logic|typedef|function|endfunction|assert|cover|\))")
+
+
+def candidates(path):
+    rows = []
+    in_assert = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text.split("//")[0]
+        if "TMU_ASSERT" in code or "TMU_COVER" in code:
+            in_assert = not code.rstrip().endswith(")")
+            continue
+        if in_assert:
+            in_assert = not code.rstrip().endswith(")")
+            continue
+        if not code.strip() or SKIP.match(code):
+            continue
+        for name, pattern, replacement in OPERATORS:
+            if re.search(pattern, code):
+                rows.append((number, text, name, pattern, replacement))
+                break
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--file", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--klass", choices=["control", "data"], required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", default="tynset-mutants")
+    args = parser.parse_args()
+
+    path = pathlib.Path(args.file)
+    pool = candidates(path)
+    if len(pool) < args.count:
+        sys.exit(f"{path}: only {len(pool)} candidate lines")
+
+    source = pathlib.Path("build/mutants/random-source")
+    source.parent.mkdir(parents=True, exist_ok=True)
+    digest = hashlib.sha256((args.seed + str(path)).encode()).digest()
+    source.write_bytes(digest * 4096)
+    listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(args.count), f"--random-source={source}"],
+                            input=listing, capture_output=True, text=True, check=True)
+
+    if not TABLE.exists():
+        TABLE.write_text(HEADER)
+    existing = TABLE.read_text().splitlines()[1:]
+    next_id = len(existing) + 1
+    with TABLE.open("a") as table:
+        for index in picked.stdout.split():
+            number, text, name, pattern, replacement = pool[int(index)]
+            mutated = re.sub(pattern, replacement, text, count=1)
+            table.write(f"M{next_id:02d}\t{path}\t{number}\t{args.klass}\t{name}\t"
+                        f"{text.strip()}\t{mutated.strip()}\t{args.test}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants_run.py : apply each mutant to a copy and run its test
+# ============================================================================
+"""Run every row of the mutant table against its test.
+
+Each mutant is applied to a copy of the tree under build/mutants. A mutant is
+killed when its test fails. A copy that does not build is reported as such and
+is never counted as a kill. Waived survivors are listed in the waiver file.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
+WORK = pathlib.Path("build/mutants")
+
+
+def run_one(row, timeout):
+    ident, path, line, _, _, old, new, test = row
+    tree = WORK / ident
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(".", tree, ignore=shutil.ignore_patterns("build", ".git"))
+    target = tree / path
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(line) - 1
+    if number >= len(lines) or lines[number].strip() != old:
+        return ident, "LINE-GONE", ""
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + new + "\n"
+    target.write_text("".join(lines))
+    try:
+        result = subprocess.run(["make", "-C", str(tree), test, "BUILD=build", "JOBS=2"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "TIMEOUT", ""
+    log = result.stdout + result.stderr
+    (WORK / f"{ident}.log").write_text(log)
+    if result.returncode == 0:
+        return ident, "SURVIVED", ""
+    if "%Error" in log and "PASS" not in log and "FAIL" not in log:
+        return ident, "NO-BUILD", ""
+    return ident, "KILLED", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    waived = set()
+    if WAIVERS.exists():
+        waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line}
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+
+    failed = 0
+    passed = 0
+    for ident, outcome, _ in outcomes:
+        ok = outcome == "KILLED" or (outcome == "SURVIVED" and ident in waived)
+        label = outcome + (" (waived)" if outcome == "SURVIVED" and ident in waived else "")
+        print(f"{ident} {label}")
+        passed += ok
+        failed += not ok
+    print(f"mutants: {passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
