@@ -1,0 +1,132 @@
+// ============================================================================
+// tmu_stream_out.sv : record arbiter and AXI4-Stream output FIFO
+// ============================================================================
+
+`include "tmu_assert.svh"
+
+module tmu_stream_out
+  import tmu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Statistics records
+  input  logic        a_valid_i,
+  input  logic [63:0] a_data_i,
+  input  logic        a_last_i,
+  output logic        a_ready_o,
+
+  // Calibration records
+  input  logic        b_valid_i,
+  input  logic [63:0] b_data_i,
+  input  logic        b_last_i,
+  output logic        b_ready_o,
+
+  // AXI4-Stream master
+  output logic        tvalid_o,
+  input  logic        tready_i,
+  output logic [63:0] tdata_o,
+  output logic        tlast_o
+);
+
+  localparam int unsigned BEAT_W = 64;
+  localparam int unsigned ENTRY_W = BEAT_W + 1;
+
+  typedef enum logic {
+    SRC_STATS = 1'b0,
+    SRC_CAL   = 1'b1
+  } source_e;
+
+  logic                  run_q;
+  logic                  locked_q;
+  source_e               owner_q;
+  source_e               grant;
+  logic                  sel_valid;
+  logic    [ BEAT_W-1:0] sel_data;
+  logic                  sel_last;
+  logic                  fifo_in_ready;
+  logic                  push;
+  logic    [ENTRY_W-1:0] fifo_out;
+
+  // ==========================================================================
+  // Record arbitration
+  // ==========================================================================
+  // A source keeps the grant from the first beat of a record to its last.
+  // Between records the statistics source wins. Its summary and histogram
+  // records are presented back to back, so this keeps a calibration record
+  // from landing between them.
+  always_comb begin
+    if (locked_q) begin
+      grant = owner_q;
+    end else if (!a_valid_i && b_valid_i) begin
+      grant = SRC_CAL;
+    end else begin
+      grant = SRC_STATS;
+    end
+  end
+
+  assign sel_valid = (grant == SRC_CAL) ? b_valid_i : a_valid_i;
+  assign sel_data  = (grant == SRC_CAL) ? b_data_i : a_data_i;
+  assign sel_last  = (grant == SRC_CAL) ? b_last_i : a_last_i;
+
+  assign push      = run_q && sel_valid && fifo_in_ready;
+  assign a_ready_o = run_q && fifo_in_ready && (grant == SRC_STATS);
+  assign b_ready_o = run_q && fifo_in_ready && (grant == SRC_CAL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q    <= 1'b0;
+      locked_q <= 1'b0;
+      owner_q  <= SRC_STATS;
+    end else begin
+      run_q <= 1'b1;
+      if (push) begin
+        locked_q <= !sel_last;
+        owner_q  <= grant;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+  tmu_fifo #(
+    .WIDTH(ENTRY_W),
+    .DEPTH(OUT_FIFO_DEPTH)
+  ) u_out_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push),
+    .in_data_i  ({sel_last, sel_data}),
+    .in_ready_o (fifo_in_ready),
+    .out_valid_o(tvalid_o),
+    .out_data_o (fifo_out),
+    .out_ready_i(tready_i),
+    // The level is not used, so the pin is left open.
+    // verilator lint_off PINCONNECTEMPTY
+    .level_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign tdata_o = fifo_out[BEAT_W-1:0];
+  assign tlast_o = fifo_out[BEAT_W];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `TMU_ASSERT(a_a_hold, a_valid_i && !a_ready_o |=> a_valid_i && $stable(a_data_i) && $stable
+                        (a_last_i), clk_i, rst_ni)
+  `TMU_ASSERT(a_b_hold, b_valid_i && !b_ready_o |=> b_valid_i && $stable(b_data_i) && $stable
+                        (b_last_i), clk_i, rst_ni)
+  `TMU_ASSERT(a_t_hold, tvalid_o && !tready_i |=> tvalid_o && $stable(tdata_o) && $stable(tlast_o),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_record_kept, push && !sel_last |=> locked_q && (owner_q == $past(grant)), clk_i,
+              rst_ni)
+  `TMU_ASSERT(a_one_ready, !(a_ready_o && b_ready_o), clk_i, rst_ni)
+
+  `TMU_COVER(c_both_waiting, !locked_q && a_valid_i && b_valid_i && fifo_in_ready, clk_i, rst_ni)
+  `TMU_COVER(c_fifo_full, run_q && !fifo_in_ready, clk_i, rst_ni)
+  `TMU_COVER(c_gap_in_record, locked_q && !sel_valid, clk_i, rst_ni)
+
+endmodule
