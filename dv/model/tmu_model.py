@@ -1,0 +1,890 @@
+# ============================================================================
+# tmu_model.py : transaction-level reference model of tmu_top
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+from tmu_case import NUM_LINES, parse_number
+from tmu_macro import INFINITY, Macro, decode_word
+import tmu_records as rec
+
+# ----------------------------------------------------------------------------
+# Registers
+# ----------------------------------------------------------------------------
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_CMD = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_EN = 0x010
+REG_IRQ_STATUS = 0x014
+REG_ERR_INFO = 0x018
+REG_ERR_FLAGS = 0x01C
+REG_MISSED_TRIG = 0x020
+REG_PERIOD_FS = 0x024
+REG_TAP_NOMINAL = 0x028
+REG_CAL_HITS = 0x02C
+REG_JOBS_DONE = 0x030
+REG_JOB_CTRL = 0x040
+REG_JOB_START = 0x044
+REG_JOB_STOP = 0x048
+REG_JOB_REPS = 0x04C
+REG_JOB_TIMEOUT = 0x050
+
+ID_VALUE = 0x544D5501
+PERIOD_FS_RESET = 2_777_778
+TAP_NOMINAL_RESET = 66_437
+
+STAGED_MASKS = {
+    REG_CTRL: 0x3,
+    REG_IRQ_EN: 0x3F,
+    REG_PERIOD_FS: 0xFFFFFFFF,
+    REG_TAP_NOMINAL: 0x3FFFF,
+    REG_JOB_CTRL: 0x00FF3F37,
+    REG_JOB_START: 0xF1F,
+    REG_JOB_STOP: 0xF1F,
+    REG_JOB_REPS: 0xFFFFFFFF,
+    REG_JOB_TIMEOUT: 0xFFFFFFFF,
+}
+MAPPED = set(STAGED_MASKS) | {REG_ID, REG_CMD, REG_STATUS, REG_IRQ_STATUS, REG_ERR_INFO,
+                              REG_ERR_FLAGS, REG_MISSED_TRIG, REG_CAL_HITS, REG_JOBS_DONE}
+
+CMD_PUSH = 1 << 0
+CMD_ABORT = 1 << 1
+CMD_FLUSH = 1 << 2
+CMD_CAL_START = 1 << 3
+CMD_CAL_STOP = 1 << 4
+CMD_CAL_SWAP = 1 << 5
+
+IRQ_JOB_DONE = 1 << 0
+IRQ_JOB_ERR = 1 << 1
+IRQ_MEAS_ERR = 1 << 2
+IRQ_APB_ERR = 1 << 3
+IRQ_MISSED = 1 << 4
+IRQ_CAL_DONE = 1 << 5
+
+QUEUE_DEPTH = 8
+
+# ----------------------------------------------------------------------------
+# Cycle choices where the specification leaves a latency open
+# ----------------------------------------------------------------------------
+# Cases keep every edge several clocks away from these, so the predicted
+# records do not depend on them. Warnings report any edge that comes close.
+PUSH_TO_LEAVE = 2
+SETTLE_CYCLES = 4
+TRIG_TO_ARM = 2
+CAPTURE_SEEN = 1
+GUARD_CYCLES = 4
+JOB_GAP = 2
+RESET_TO_READY = 4
+CAL_CLEAR_CYCLES = 128
+CAL_PASS_CYCLES = 300
+CAL_REPORT_CYCLES = 3 * 260 + 20
+PS_RESET_TAIL = 12
+RESET_SEND_MARGIN = 100
+NEAR = 2
+
+
+@dataclass
+class EdgeSelect:
+    pin: int
+    comparator: int
+    falling: int
+    ordinal: int
+
+    @property
+    def channel(self):
+        return 2 * self.pin + self.comparator
+
+    @staticmethod
+    def from_word(word):
+        return EdgeSelect(word & 7, word >> 3 & 1, word >> 4 & 1, word >> 8 & 0xF)
+
+
+@dataclass
+class Job:
+    mode: int
+    trig_wait: int
+    report: int
+    hist_shift: int
+    tag: int
+    start: EdgeSelect
+    stop: EdgeSelect
+    reps: int
+    lead: int
+    timeout: int
+    pushed: int = 0
+    leave: int = 0
+    phase: str = "queued"
+    ready_cycle: int = 0
+    arm_at: int = None
+    rep: int = 0
+    rep_arm: int = 0
+    table: object = None
+    exact: bool = True
+    stats: rec.Stats = field(default_factory=rec.Stats)
+
+    @property
+    def lines(self):
+        return 3 if self.mode in (5, 6) else 2
+
+    @property
+    def together(self):
+        return self.mode in (0, 1, 2)
+
+    def source(self, line):
+        if self.mode in (5, 6):
+            invert = self.start.falling ^ (1 if line == 1 else 0)
+            return ("pin", self.start.channel, invert)
+        edge = self.start if line == 0 else self.stop
+        return ("pin", edge.channel, edge.falling)
+
+    def ordinal(self, line):
+        if line == 0:
+            return self.start.ordinal
+        return 1 if self.mode in (5, 6) else self.stop.ordinal
+
+
+@dataclass
+class LineState:
+    state: str = "idle"
+    count_start: int = 0
+    counted: int = 0
+    settle_end: int = 0
+    exempt: bool = False
+    release: int = None
+    capture: int = None
+    seen: int = None
+    count: int = 0
+    nonmono: bool = False
+    overrun: bool = False
+    guard: bool = False
+    edge_time: int = None
+
+
+@dataclass
+class Table:
+    kind: str
+    centers: list = None
+    exact: bool = True
+
+
+@dataclass
+class Calibration:
+    state: str = "idle"
+    hits: int = 0
+    last: int = 0
+    exact: bool = True
+    paused: bool = False
+    done_at: int = 0
+    finish_at: int = 0
+    table: Table = None
+
+
+class Model:
+    def __init__(self, case, out):
+        self.case = case
+        self.macro = Macro(case, out)
+        self.period = case.period
+        self.coarse_w = case.coarse_w
+        self.hits_log2 = case.hits_log2
+        self.records = []
+        self.warnings = []
+        self.read_values = {}
+        self.irq_values = {}
+        self.tready = 1
+        self.tready_zero_since = 0
+        self.ps_windows = [(0, 8 + PS_RESET_TAIL)]
+        self.sources = [[(0, None)] for _ in range(NUM_LINES)]
+        self.sample_cache = {}
+        self.reset_state(0, 8)
+
+    # ------------------------------------------------------------------------
+    # Reset
+    # ------------------------------------------------------------------------
+    def reset_state(self, cycle, release):
+        self.release = release
+        self.ready = release + RESET_TO_READY
+        self.regs = {address: 0 for address in STAGED_MASKS}
+        self.regs[REG_PERIOD_FS] = PERIOD_FS_RESET
+        self.regs[REG_TAP_NOMINAL] = TAP_NOMINAL_RESET
+        self.irq_status = 0
+        self.err_info = 0
+        self.err_flags = 0
+        self.missed = 0
+        self.jobs_done = 0
+        self.queue = []
+        self.job = None
+        self.job_free = self.ready
+        self.lines = [LineState() for _ in range(NUM_LINES)]
+        self.active = Table("linear")
+        self.standby = Table("linear")
+        self.cal = Calibration()
+        self.swap_request = False
+        self.held_from = 0
+        self.held_until = -1
+        for line in range(NUM_LINES):
+            self.sources[line].append((cycle, None))
+        self.sample_cache.clear()
+
+    def main_reset(self, cycle, length):
+        if self.tready:
+            keep = [r for r in self.records if r.produced < cycle - RESET_SEND_MARGIN]
+            for r in self.records[len(keep):]:
+                if r.produced < cycle:
+                    self.warn(cycle, "record produced shortly before a main reset may or may not be sent")
+        else:
+            keep = [r for r in self.records if r.produced < self.tready_zero_since]
+        self.records = keep
+        self.reset_state(cycle, cycle + length)
+
+    def in_reset(self, cycle):
+        return cycle <= self.release + 1
+
+    def warn(self, cycle, text):
+        self.warnings.append(f"cycle {cycle}: {text}")
+
+    # ------------------------------------------------------------------------
+    # Command timing
+    # ------------------------------------------------------------------------
+    def schedule(self):
+        events = []
+        cursor = 0
+        ready = 8 + RESET_TO_READY
+        for index, command in enumerate(self.case.commands):
+            cycle = max(command.at, cursor)
+            if command.kind in ("write", "write_err", "write_strb", "read", "read_err"):
+                cycle = max(cycle, ready)
+                events.append((cycle + 1, index, command))
+                cursor = cycle + 2
+            elif command.kind == "reset":
+                length = parse_number(command.args[1])
+                if command.args[0] == "main":
+                    ready = max(ready, cycle + length + RESET_TO_READY)
+                events.append((cycle, index, command))
+                cursor = cycle
+            elif command.kind == "trigger":
+                events.append((cycle, index, command))
+                cursor = cycle + 1
+            else:
+                events.append((cycle, index, command))
+                cursor = cycle
+        events.sort(key=lambda e: (e[0], e[1]))
+        return events
+
+    # ------------------------------------------------------------------------
+    # Top loop
+    # ------------------------------------------------------------------------
+    def run(self):
+        self.events = self.schedule()
+        self.event_index = 0
+        cycle = 0
+        end = self.case.end
+        while cycle <= end:
+            self.step(cycle)
+            cycle = self.next_cycle(cycle)
+        return self.records
+
+    def step(self, cycle):
+        while self.event_index < len(self.events) and self.events[self.event_index][0] <= cycle:
+            _, index, command = self.events[self.event_index]
+            self.event_index += 1
+            self.apply(cycle, index, command)
+        if self.in_reset(cycle):
+            return
+        self.cal_update(cycle)
+        self.swap_at_boundary(cycle)
+        self.job_leave(cycle)
+        if self.job is not None and self.job.phase != "done":
+            self.job_step(cycle)
+
+    def next_cycle(self, cycle):
+        following = cycle + 1
+        target = INFINITY
+        if self.event_index < len(self.events):
+            target = self.events[self.event_index][0]
+        if self.in_reset(following):
+            return following
+        if self.swap_request or (self.cal.state == "finished"):
+            return following
+        if self.queue and (self.job is None or self.job.phase == "done"):
+            return max(following, min(target, self.job_free, self.queue[0].pushed + PUSH_TO_LEAVE))
+        if self.cal.state == "collect":
+            if cycle >= self.held_until or cycle < self.held_from:
+                target = min(target, self.cal.last + (1 << self.hits_log2) - self.cal.hits)
+            else:
+                target = min(target, self.held_until)
+        if self.cal.state == "pass":
+            target = min(target, self.cal.finish_at)
+        job = self.job
+        if job is not None and job.phase != "done":
+            if job.phase == "settle":
+                return following
+            if job.phase == "ready":
+                target = min(target, job.leave + job.timeout)
+                if job.arm_at is not None:
+                    target = min(target, job.arm_at)
+            if job.phase == "rep":
+                target = min(target, job.rep_arm + job.timeout)
+                for line in range(job.lines):
+                    wake = self.line_wake(job, line, cycle)
+                    if wake <= following:
+                        return following
+                    target = min(target, wake)
+        return max(following, target)
+
+    def line_wake(self, job, line, cycle):
+        state = self.lines[line]
+        if state.state == "settle":
+            return cycle + 1
+        if state.state == "open" and cycle < state.release + GUARD_CYCLES + 1:
+            return cycle + 1
+        if state.state == "captured" and cycle < state.seen + 1:
+            return cycle + 1
+        if state.state == "captured" and job.together and line == 1:
+            if self.lines[0].capture is None:
+                return state.capture + job.lead + CAPTURE_SEEN + 1
+        if state.state in ("captured", "idle"):
+            return INFINITY
+        margin = abs(self.macro.offset) + self.macro.window + self.period
+        source = job.source(line)
+        change = self.macro.next_change(source, (cycle - 2) * self.period - margin)
+        if change >= INFINITY:
+            return INFINITY
+        return (change - margin) // self.period - 2
+
+    # ------------------------------------------------------------------------
+    # Command effects
+    # ------------------------------------------------------------------------
+    def apply(self, cycle, index, command):
+        kind = command.kind
+        args = command.args
+        if kind == "reset":
+            if args[0] == "main":
+                self.main_reset(cycle, parse_number(args[1]))
+            else:
+                length = parse_number(args[1])
+                self.ps_windows.append((cycle, cycle + length + PS_RESET_TAIL))
+            return
+        if kind == "tready":
+            value = 0 if args[0] == "0" else 1
+            if self.tready and not value:
+                self.tready_zero_since = cycle
+            self.tready = value
+            return
+        if kind == "irq":
+            self.irq_values[index] = int(bool(self.irq_status & self.regs[REG_IRQ_EN]))
+            return
+        if kind == "trigger":
+            self.trigger(cycle)
+            return
+        address = parse_number(args[0])
+        if kind in ("read", "read_err"):
+            self.read_values[index] = self.apb_read(cycle, address)
+            return
+        data = parse_number(args[1])
+        strobe = parse_number(args[2]) if kind == "write_strb" else 0xF
+        self.apb_write(cycle, address, data, strobe)
+
+    def address_ok(self, address):
+        return address % 4 == 0 and address in MAPPED
+
+    def apb_error(self):
+        self.record_error(rec.ERR_BAD_ADDR, 0, 0, 0, IRQ_APB_ERR)
+
+    def apb_read(self, cycle, address):
+        if not self.address_ok(address):
+            self.apb_error()
+            return None
+        if address == REG_ID:
+            return ID_VALUE
+        if address == REG_CMD:
+            return 0
+        if address == REG_STATUS:
+            return self.status(cycle)
+        if address == REG_IRQ_STATUS:
+            return self.irq_status
+        if address == REG_ERR_INFO:
+            return self.err_info
+        if address == REG_ERR_FLAGS:
+            return self.err_flags
+        if address == REG_MISSED_TRIG:
+            return self.missed
+        if address == REG_CAL_HITS:
+            return self.cal.hits if self.cal.state == "collect" else 0
+        if address == REG_JOBS_DONE:
+            return self.jobs_done & 0xFFFFFFFF
+        return self.regs[address]
+
+    def status(self, cycle):
+        job = self.job
+        busy = job is not None and job.phase != "done"
+        wait = busy and job.phase == "ready" and job.arm_at is None
+        level = len(self.queue)
+        value = int(busy) | int(wait) << 1 | level << 2 | int(level == QUEUE_DEPTH) << 6
+        collecting = self.cal.state == "collect"
+        value |= int(collecting) << 7
+        value |= int(collecting and self.held_from <= cycle < self.held_until) << 8
+        value |= int(self.cal.state == "pass") << 9
+        value |= int(self.swap_request or self.cal.state == "finished") << 10
+        value |= int(self.active.kind == "cal") << 11
+        return value
+
+    def apb_write(self, cycle, address, data, strobe):
+        if not self.address_ok(address):
+            self.apb_error()
+            return
+        lanes = 0
+        for lane in range(4):
+            if strobe >> lane & 1:
+                lanes |= 0xFF << (8 * lane)
+        if address in STAGED_MASKS:
+            old = self.regs[address]
+            self.regs[address] = ((old & ~lanes) | (data & lanes)) & STAGED_MASKS[address]
+        elif address == REG_CMD:
+            self.command(cycle, data & lanes)
+        elif address == REG_IRQ_STATUS:
+            self.irq_status &= ~(data & lanes)
+        elif address == REG_ERR_INFO:
+            self.err_info = 0
+        elif address == REG_ERR_FLAGS:
+            self.err_flags &= ~(data & lanes)
+        elif address == REG_MISSED_TRIG:
+            self.missed = 0
+
+    def record_error(self, code, edge, tag, rep, irq):
+        self.err_flags |= 1 << code
+        if self.err_info & 0xF == 0:
+            self.err_info = code | (edge & 3) << 4 | (tag & 0xFF) << 8 | (rep & 0xFFFF) << 16
+        self.irq_status |= irq
+
+    def command(self, cycle, bits):
+        if bits & CMD_PUSH:
+            self.push(cycle)
+        if bits & CMD_ABORT:
+            job = self.job
+            if job is not None and job.phase != "done":
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
+        if bits & CMD_FLUSH:
+            self.queue = []
+        if bits & CMD_CAL_START:
+            self.cal_start(cycle)
+        if bits & CMD_CAL_STOP:
+            self.cal = Calibration()
+        if bits & CMD_CAL_SWAP:
+            self.swap_request = True
+
+    def push(self, cycle):
+        regs = self.regs
+        control = regs[REG_JOB_CTRL]
+        job = Job(mode=control & 7, trig_wait=control >> 4 & 1, report=control >> 5 & 1,
+                  hist_shift=control >> 8 & 0x3F, tag=control >> 16 & 0xFF,
+                  start=EdgeSelect.from_word(regs[REG_JOB_START]),
+                  stop=EdgeSelect.from_word(regs[REG_JOB_STOP]),
+                  reps=regs[REG_JOB_REPS] & 0xFFFF, lead=regs[REG_JOB_REPS] >> 16,
+                  timeout=regs[REG_JOB_TIMEOUT], pushed=cycle)
+        if len(self.queue) >= QUEUE_DEPTH:
+            self.record_error(rec.ERR_QUEUE_FULL, 0, 0, 0, IRQ_APB_ERR)
+            return
+        invalid = (job.mode == 7 or job.reps == 0 or job.timeout == 0 or job.hist_shift > 47
+                   or job.start.ordinal == 0 or (job.mode <= 4 and job.stop.ordinal == 0))
+        if invalid:
+            self.record_error(rec.ERR_BAD_DESC, 0, 0, 0, IRQ_APB_ERR)
+            return
+        self.queue.append(job)
+
+    def trigger(self, cycle):
+        if self.in_reset(cycle):
+            return
+        job = self.job
+        if job is not None and job.phase == "ready" and job.arm_at is None:
+            if cycle - job.ready_cycle < NEAR:
+                self.warn(cycle, "trigger close to the end of settling")
+            job.arm_at = cycle + TRIG_TO_ARM
+            return
+        if job is not None and job.phase == "settle" and job.leave + SETTLE_CYCLES + 1 - cycle <= NEAR:
+            self.warn(cycle, "trigger close to the end of settling")
+        self.missed = min(self.missed + 1, 0xFFFF)
+        self.record_error(rec.ERR_MISSED_TRIGGER, 0, 0, 0, IRQ_MISSED)
+
+    # ------------------------------------------------------------------------
+    # Calibration
+    # ------------------------------------------------------------------------
+    def cal_start(self, cycle):
+        begin = max(cycle + 1, self.release + 2 + CAL_CLEAR_CYCLES)
+        self.cal = Calibration(state="collect", hits=0, last=begin,
+                               exact=self.macro.window == 0 and self.macro.osc_is_periodic(self.hits_log2))
+        if begin - cycle > 1:
+            self.warn(cycle, "CAL_START inside the histogram clear after reset")
+
+    def cal_update(self, cycle):
+        cal = self.cal
+        if cal.state == "collect":
+            if cycle > cal.last:
+                overlap = max(0, min(cycle, self.held_until) - max(cal.last, self.held_from))
+                free = cycle - cal.last - overlap
+                if overlap and cal.hits:
+                    cal.paused = True
+                if free and cal.paused:
+                    cal.exact = False
+                cal.hits += free
+                cal.last = cycle
+            total = 1 << self.hits_log2
+            if cal.hits >= total:
+                cal.done_at = cycle - (cal.hits - total)
+                cal.hits = total
+                self.cal_pass(cycle)
+        if cal.state == "pass" and cycle >= cal.finish_at:
+            cal.state = "finished"
+            self.irq_status |= IRQ_CAL_DONE
+
+    def cal_pass(self, cycle):
+        cal = self.cal
+        cal.state = "pass"
+        report = self.regs[REG_CTRL] >> 1 & 1
+        centers = []
+        for line in range(NUM_LINES):
+            hits = self.macro.cal_histogram(line, self.hits_log2) if cal.exact else None
+            table = rec.cal_table(hits, self.hits_log2) if hits is not None else None
+            centers.append(table)
+            if report:
+                beats = [rec.header(rec.REC_CAL, line, 0, 0, 256)]
+                kind = "exact"
+                if hits is None:
+                    beats += [0] * 256
+                    kind = "cal_invariant"
+                else:
+                    beats += [k << 56 | int(hits[k]) << 32 | table[k] for k in range(256)]
+                self.records.append(rec.Record(beats, cycle, f"calibration line {line}, collection ended "
+                                               f"in cycle {cal.done_at}", kind, line, self.hits_log2))
+        cal.table = Table("cal", centers, cal.exact)
+        cal.finish_at = cycle + (CAL_REPORT_CYCLES if report else CAL_PASS_CYCLES)
+
+    def swap_at_boundary(self, cycle):
+        job = self.job
+        if job is not None and job.phase != "done":
+            return
+        if self.cal.state == "finished":
+            self.standby = self.active
+            self.active = self.cal.table
+            self.swap_request = False
+            self.cal = Calibration()
+            if self.regs[REG_CTRL] & 1:
+                self.cal_start(cycle)
+        elif self.swap_request:
+            self.active, self.standby = self.standby, self.active
+            self.swap_request = False
+
+    # ------------------------------------------------------------------------
+    # Jobs
+    # ------------------------------------------------------------------------
+    def job_leave(self, cycle):
+        if not self.queue or cycle < self.job_free:
+            return
+        if self.job is not None and self.job.phase != "done":
+            return
+        if self.swap_request or self.cal.state == "finished":
+            return
+        job = self.queue[0]
+        if cycle < job.pushed + PUSH_TO_LEAVE:
+            return
+        self.queue.pop(0)
+        self.job = job
+        job.leave = cycle
+        job.phase = "settle"
+        job.table = self.active
+        self.held_from = cycle
+        self.held_until = INFINITY
+        for line in range(NUM_LINES):
+            self.lines[line] = LineState()
+            source = job.source(line) if line < job.lines else None
+            self.sources[line].append((cycle + 1, source))
+        self.sample_cache.clear()
+
+    def source_at(self, line, cycle):
+        source = None
+        for begin, value in self.sources[line]:
+            if begin <= cycle:
+                source = value
+            else:
+                break
+        return source
+
+    def seen(self, line, cycle):
+        """Level of a line as the block sees it in `cycle` (sampled at edge cycle-1)."""
+        edge = cycle - 1
+        key = (line, edge)
+        value = self.sample_cache.get(key)
+        if value is None:
+            value = self.macro.sample_main(line, edge, self.source_at(line, edge - 1))
+            self.sample_cache[key] = value
+        return value
+
+    def rise_seen(self, line, cycle):
+        return self.seen(line, cycle) and not self.seen(line, cycle - 1)
+
+    def arm_rep(self, job, cycle):
+        job.phase = "rep"
+        job.rep += 1
+        job.rep_arm = cycle
+        for line in range(NUM_LINES):
+            self.lines[line] = LineState()
+        self.arm_line(job, 0, cycle, settle=False)
+        if job.together:
+            self.arm_line(job, 1, cycle, settle=False)
+
+    def arm_line(self, job, line, cycle, settle, exempt=False):
+        state = LineState()
+        if settle:
+            state.state = "settle"
+            state.settle_end = cycle + SETTLE_CYCLES - 1
+            state.exempt = exempt
+        else:
+            state.state = "count"
+            state.count_start = cycle
+        self.lines[line] = state
+
+    def job_step(self, cycle):
+        job = self.job
+        if job.phase == "settle" and cycle >= job.leave + 1 + SETTLE_CYCLES:
+            if job.trig_wait:
+                job.phase = "ready"
+                job.ready_cycle = cycle
+            else:
+                self.arm_rep(job, cycle)
+        if job.phase in ("settle", "ready") and job.trig_wait and job.arm_at is None:
+            if cycle >= job.leave + job.timeout:
+                self.end_job(cycle, rec.ERR_MISSING_TRIGGER, 0)
+                return
+        if job.phase == "ready" and job.arm_at is not None and cycle >= job.arm_at:
+            self.arm_rep(job, cycle)
+        if job.phase != "rep":
+            return
+
+        for line in range(job.lines):
+            self.line_step(job, line, cycle)
+        if job.together:
+            self.lead_check(job, cycle)
+
+        used = range(job.lines)
+        if all(self.lines[l].state == "captured" and self.lines[l].seen <= cycle for l in used):
+            if job.together and self.lines[1].capture < self.lines[0].capture - job.lead:
+                return
+            self.complete_rep(job, cycle)
+            return
+
+        expiry = job.rep_arm + job.timeout
+        if cycle >= expiry:
+            missing = None
+            for line in used:
+                capture = self.lines[line].capture
+                if capture is None or capture > expiry:
+                    missing = line
+                    break
+                if abs(capture - expiry) <= NEAR:
+                    self.warn(cycle, f"line {line} captured close to the timeout")
+            if missing is None:
+                return
+            self.end_job(cycle, rec.ERR_MISSING_EDGE, missing)
+
+    def line_step(self, job, line, cycle):
+        state = self.lines[line]
+        source = job.source(line)
+        if state.state == "settle":
+            if self.rise_seen(line, cycle):
+                if state.exempt:
+                    state.exempt = False
+                else:
+                    state.guard = True
+                    self.warn(cycle, f"line {line} guard error while settling")
+                if cycle >= state.settle_end:
+                    self.warn(cycle, f"line {line} rise in the last cycle of settling")
+            if cycle >= state.settle_end:
+                guard = state.guard
+                self.arm_line(job, line, cycle + 1, settle=False)
+                self.lines[line].guard = guard
+            return
+        if state.state == "count":
+            if state.counted < job.ordinal(line) - 1:
+                if cycle >= state.count_start and self.rise_seen(line, cycle):
+                    if cycle - state.count_start < NEAR:
+                        self.warn(cycle, f"line {line} rise close to its arm")
+                    state.counted += 1
+                return
+            state.state = "wait"
+        if state.state == "wait":
+            if self.seen(line, cycle):
+                return
+            if job.together and line == 1:
+                release0 = self.lines[0].release
+                if release0 is None or release0 > cycle:
+                    return
+            state.release = cycle + 1
+            state.state = "open"
+            return
+        if state.state == "open":
+            release = state.release
+            if release <= cycle < release + GUARD_CYCLES and self.rise_seen(line, cycle):
+                state.guard = True
+                self.warn(cycle, f"line {line} guard error after its release in cycle {release}")
+            elif release + GUARD_CYCLES <= cycle < release + GUARD_CYCLES + NEAR and self.rise_seen(line, cycle):
+                self.warn(cycle, f"line {line} rise close to its guard window")
+            if cycle <= release:
+                return
+            bits = self.macro.word(line, cycle, source, release * self.period)
+            if not bits.any():
+                return
+            state.capture = cycle
+            state.seen = cycle + CAPTURE_SEEN
+            state.count, state.nonmono, state.overrun = decode_word(bits)
+            state.edge_time = self.macro.first_rise_after(source, release * self.period)
+            state.state = "captured"
+            return
+        if state.state == "captured" and cycle == state.seen and not job.together:
+            following = line + 1
+            if following < job.lines:
+                exempt = job.source(following) == source
+                self.arm_line(job, following, cycle, settle=True, exempt=exempt)
+
+    def lead_check(self, job, cycle):
+        start = self.lines[0]
+        stop = self.lines[1]
+        if stop.state != "captured":
+            return
+        limit = stop.capture + job.lead
+        if start.capture is not None and start.capture <= limit:
+            if limit - start.capture < NEAR and start.capture > stop.capture:
+                self.warn(cycle, "start captured close to the stop lead limit")
+            return
+        if cycle >= limit + CAPTURE_SEEN + 1:
+            if start.capture is not None and start.capture - limit <= NEAR:
+                self.warn(cycle, "start captured close to the stop lead limit")
+            self.arm_line(job, 1, cycle, settle=False)
+
+    # ------------------------------------------------------------------------
+    # Measurements
+    # ------------------------------------------------------------------------
+    def fine(self, job, line, count):
+        table = job.table
+        index = min(count, 255)
+        if table.kind == "linear":
+            return rec.linear_center(index, self.regs[REG_TAP_NOMINAL]), True
+        return table.centers[line][index] if table.exact else 0, table.exact
+
+    def complete_rep(self, job, cycle):
+        used = range(job.lines)
+        caps = [self.lines[l] for l in used]
+        flags = 0
+        exact = True
+        fines = []
+        for line, cap in enumerate(caps):
+            value, known = self.fine(job, line, cap.count)
+            fines.append(value)
+            exact &= known
+            if cap.nonmono or cap.overrun:
+                flags |= rec.FLAG_CODE
+        guard_lines = [l for l in used if caps[l].guard]
+        if guard_lines:
+            flags |= rec.FLAG_GUARD
+        for begin, end in self.ps_windows:
+            for cap in caps:
+                rise = cap.capture + 1
+                if begin <= rise <= end:
+                    flags |= rec.FLAG_COARSE
+                if begin - 4 <= rise < begin + NEAR or end - 6 < rise <= end + 6:
+                    self.warn(cycle, "edge close to a phase-shifted reset window")
+        captures = [cap.capture for cap in caps]
+        limit = 1 << self.coarse_w
+        if max(captures) - min(captures) >= 2 * limit - 1:
+            flags |= rec.FLAG_RANGE
+        period_fs = self.regs[REG_PERIOD_FS]
+
+        def interval(line):
+            count = captures[line] - captures[0]
+            if abs(count) >= limit:
+                return None
+            value = rec.wrap_signed((count << 16) + fines[0] - fines[line], rec.INTERVAL_W)
+            return rec.wrap_signed(rec.interval_fs(value, period_fs), rec.VALUE_W)
+
+        payload = []
+        if job.mode <= 4:
+            value = interval(1)
+            if value is None:
+                flags |= rec.FLAG_RANGE
+                count = captures[1] - captures[0]
+                value = rec.interval_fs((count << 16) + fines[0] - fines[1], period_fs)
+            payload = [value & rec.MASK64]
+            truth = caps[1].edge_time - caps[0].edge_time
+        else:
+            high = interval(1)
+            whole = interval(2)
+            if high is None or whole is None:
+                flags |= rec.FLAG_RANGE
+                high = high or 0
+                whole = whole or 0
+                value = 0
+            elif whole <= 0 or high < 0:
+                flags |= rec.FLAG_RANGE
+                value = 0
+            elif job.mode == 5:
+                value = rec.duty_value(high, whole)
+            else:
+                value = rec.frequency_value(whole)
+            payload = [value & rec.MASK64, high & rec.MASK64, whole & rec.MASK64]
+            truth = None
+
+        code = rec.flags_code(flags)
+        if flags:
+            edge = guard_lines[0] if code == rec.ERR_GUARD else 0
+            self.record_error(code, edge, job.tag, job.rep, IRQ_MEAS_ERR)
+        job.stats.add(value, flags, job.hist_shift)
+        if job.report:
+            beats = [rec.header(rec.REC_MEAS, job.mode, job.tag, job.rep, len(payload), code, 0, flags)]
+            beats += payload
+            context = self.edge_context(job, caps, fines)
+            kind = "exact" if exact else "unknown"
+            self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
+        job.exact &= exact
+        if job.rep >= job.reps:
+            self.end_job(cycle, rec.ERR_NONE, 0)
+        else:
+            self.arm_rep(job, cycle + 1)
+            job.phase = "rep"
+
+    def edge_context(self, job, caps, fines):
+        parts = [f"job tag {job.tag} mode {job.mode} rep {job.rep}:"]
+        for line, cap in enumerate(caps):
+            source = job.source(line)
+            edge = "fall" if source[2] else "rise"
+            parts.append(f"line{line} ch{source[1]} {edge} at {cap.edge_time} fs released in cycle {cap.release},"
+                         f" word of cycle {cap.capture} count {cap.count} fine {fines[line]}"
+                         + (" guard" if cap.guard else "") + (" nonmono" if cap.nonmono else "")
+                         + (" overrun" if cap.overrun else "") + ";")
+        return " ".join(parts)
+
+    def end_job(self, cycle, code, edge):
+        job = self.job
+        job.phase = "done"
+        self.jobs_done += 1
+        irq = IRQ_JOB_DONE
+        if code:
+            irq |= IRQ_JOB_ERR
+            self.record_error(code, edge, job.tag, job.stats.done, 0)
+        self.irq_status |= irq
+        stats = job.stats
+        context = f"job tag {job.tag} mode {job.mode} ended in cycle {cycle} with code {code}"
+        kind = "exact" if job.exact else "unknown"
+        beats = [rec.header(rec.REC_SUM, job.mode, job.tag, stats.done, 8, code, edge, stats.flags)]
+        self.records.append(rec.Record(beats + stats.summary_payload(), cycle, context, kind))
+        beats = [rec.header(rec.REC_HIST, job.mode, job.tag, stats.valid, 16, code, edge, stats.flags)]
+        self.records.append(rec.Record(beats + stats.hist_payload(), cycle, context, kind))
+        self.job_free = cycle + JOB_GAP
+        self.held_until = cycle + 8
+        for line in range(NUM_LINES):
+            self.sources[line].append((cycle + 1, None))
+        self.sample_cache.clear()
+
+
+def predict(case, out):
+    model = Model(case, out)
+    model.run()
+    return model
