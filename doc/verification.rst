@@ -97,7 +97,203 @@ starts. Calibrations that are paused by a job are checked by invariants
 instead: 2^H hits in total, centers that follow from the reported hits by the
 formula of the specification, and centers that never decrease.
 
-3. Line Profile and Accuracy Budget
+3. Top-Level Testbench
+======================
+
+3.1 Structure
+-------------
+
+The top-level testbench ``tb_top`` instantiates ``tmu_top`` with the
+parameters of one build and drives it from a case file. One loop in
+``tb_top`` generates both clocks and calls the models at fixed offsets within
+every period, so the order of all testbench actions is deterministic. The
+testbench is built by Verilator with a time precision of 1 fs, random initial
+state and assertions enabled.
+
+The files in ``dv/tb`` are listed in the following table.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``tb_top.sv``
+     - clocks, resets, command execution, watchdog, instance of ``tmu_top``
+   * - ``tb_pkg.sv``
+     - case parser, seeded random streams, output log
+   * - ``tb_pins.sv``
+     - comparator channel waveforms
+   * - ``tb_macro.sv``
+     - timing macro: selectors, clear gates, lines, oscillator, level ports
+   * - ``tb_apb.sv``
+     - APB4 master
+   * - ``tb_stream.sv``
+     - stream sink with backpressure and a check of the hold rule
+   * - ``tb.f``
+     - file list of the testbench
+   * - ``run_cases.py``
+     - builds, runs and checks the cases
+   * - ``top.mk``
+     - the ``test-top`` target
+
+Clock edge n of ``clk_i`` is placed at n·T and phase-shifted edge n at
+n·T + floor(T/4). The actions within cycle n are given in the following table.
+
+.. list-table:: Actions within one cycle
+   :header-rows: 1
+
+   * - Offset
+     - Action
+   * - 0
+     - rising edge of ``clk_i``
+   * - T/16
+     - next case commands, APB and trigger inputs, ``tready_i``
+   * - T/8
+     - macro controls of cycle n recorded, word of edge n and level for
+       phase-shifted edge n presented
+   * - T/4
+     - rising edge of ``clk_ps_i``
+   * - T/3
+     - reset assertion and release
+   * - 7T/8
+     - level for main edge n+1 presented
+   * - 15T/16
+     - APB response, stream beat and hold rule sampled
+
+3.2 Timing Macro Model
+----------------------
+
+The macro model records ``line_sel_o``, ``line_invert_o``, ``line_osc_o`` and
+``line_clear_o`` every cycle. The values of cycle k hold from k·T + 1 fs to
+(k+1)·T, so a change made by edge k is not seen at edge k itself. A line is
+open from the first cycle of its current run of cycles with clear and
+oscillator select both low, and its input is zero before that time. Tap i of
+the word of edge m is the gated input at m·T minus the sum of the delays of
+taps 0 to i. The word is built from the transitions of the gated input, found
+by binary search in the cumulative tap delays and the channel waveforms, so
+the cost per clock does not grow with the number of taps. A tap whose output
+changes within half the capture window of the edge is resolved from a seeded
+random stream and logged.
+
+With the oscillator selected in cycle m-1, tap i of the word of edge m is one
+when the phase of edge m is at least the sum of the delays of taps 0 to i.
+Oscillator words have no capture window.
+
+The level port of each line carries the value to which the next synchronizer
+flop resolves, because the level-path offset and the capture window cannot be
+shown on one wire that both domains sample. Before main edge n it carries the
+selected channel of cycle n-1 at n·T less the offset, and before
+phase-shifted edge n the channel of cycle n at n·T + floor(T/4) less the
+offset. A channel change within half the capture window of that time gives a
+random value, which is logged.
+
+3.3 Case Files
+--------------
+
+A case file holds one command a line. A ``#`` starts a comment, and numbers
+are decimal unless prefixed with ``0x``. Header commands set up the run and
+are listed in the following table.
+
+.. list-table:: Header commands
+   :header-rows: 1
+
+   * - Command
+     - Meaning
+   * - ``build <COARSE_W> <CAL_HITS_LOG2>``
+     - parameters of the simulator the case needs
+   * - ``seed <n>``
+     - seed of the metastable resolutions and the backpressure
+   * - ``period <fs>``
+     - clock period T (default 2,777,778)
+   * - ``window <fs>``
+     - capture window of tap and synchronizer flops (default 0)
+   * - ``offset <fs>``
+     - level-path offset d, may be negative (default 0)
+   * - ``tap <line> <d0> ... <d255>``
+     - delay of every tap of a line in fs, required for all three lines
+   * - ``osc <phase0> <num> <den>``
+     - oscillator phase at edge n, (phase0 + floor(n·T·num/den)) mod T
+   * - ``pin <channel> <time> <level>``
+     - channel change at an absolute time (every channel starts low)
+
+Timed commands run in file order. Each waits until the current cycle reaches
+its cycle number. APB transfers run back to back, each with a setup and an
+access phase. The timed commands are listed in the following table.
+
+.. list-table:: Timed commands
+   :header-rows: 1
+
+   * - Command
+     - Meaning
+   * - ``at <c> write <addr> <data>``
+     - write with all strobes, PSLVERR must be low
+   * - ``at <c> write_err <addr> <data>``
+     - write, PSLVERR must be high
+   * - ``at <c> write_strb <addr> <data> <strb>``
+     - write with strobes, PSLVERR must be low
+   * - ``at <c> read <addr> <expect> <mask>``
+     - read, masked data must match and PSLVERR must be low
+   * - ``at <c> read_err <addr>``
+     - read, PSLVERR must be high
+   * - ``at <c> trigger``
+     - ``trigger_i`` high for one cycle
+   * - ``at <c> tready <1|0|rand> [<p>]``
+     - sink always ready, never ready, or ready with probability p/256
+   * - ``at <c> reset main|ps <n>``
+     - reset of one domain for n cycles, extending one in progress
+   * - ``at <c> irq <0|1>``
+     - ``irq_o`` must have this value
+   * - ``end <c>``
+     - the run stops in this cycle
+
+Both resets are low from time 0 and released at 8T + T/3. Every reset is
+asserted and released at T/3 after a clock edge. The sink starts ready.
+
+3.4 Output Files
+----------------
+
+The testbench writes one line for each event in the following table.
+
+.. list-table:: Output lines
+   :header-rows: 1
+
+   * - Line
+     - Event
+   * - ``beat <cycle> <tdata> <tlast>``
+     - beat accepted in the cycle, data as 16 hexadecimal digits
+   * - ``read <cycle> <addr> <data> <slverr>``
+     - APB read response, address and data in hexadecimal
+   * - ``meta tap <line> <cycle> <tap> <value>``
+     - tap capture resolved at random
+   * - ``meta sync <main|ps> <line> <edge> <value>``
+     - synchronizer sample resolved at random
+   * - ``error <text>``
+     - failed testbench check
+   * - ``done <cycle>``
+     - the run reached its end command, always the last line
+
+The testbench reports an error for a wrong APB response or ``irq_o`` value, a
+wait state from the fourth full cycle after a main reset release, a beat that is
+dropped or changed before it is accepted, a case line that is not understood
+and a build that does not match the case. A watchdog error ends the run when
+the clock passes the end cycle by 1,000 cycles.
+
+3.5 Running the Cases
+---------------------
+
+``make top`` runs ``dv/tb/run_cases.py`` on every case in ``dv/tests/cases``.
+The runner builds one simulator for each pair of build parameters into
+``build/top_<COARSE_W>_<HITS>``, runs the cases in parallel with the seed of
+the random initial state taken from ``SEED``, and compares every output with
+``dv/model/check.py``. A case passes when the simulator exits without an
+assertion failure, the output has no error line and ends with ``done``, and
+the checker accepts the records. A timeout of 300 s, a missing output and a
+missing checker are failures. A case listed in
+``dv/tests/known_issues.txt`` that fails is reported as XFAIL, and one that
+passes as XPASS. The last line gives the number of passed and failed cases,
+and the runner exits with 1 when any case failed.
+
+4. Line Profile and Accuracy Budget
 ===================================
 
 The tap delays are drawn once from the seed ``tynset-taps-1`` and stored in
@@ -131,10 +327,10 @@ The model's own prediction of the full-size runs gives 7.60 ps rms over
 come from the model alone. The full-size runs have not been run against the
 design.
 
-4. Cases
+5. Cases
 ========
 
-4.1 Functional Cases
+5.1 Functional Cases
 --------------------
 
 The cases are generated by ``dv/model/gen_cases.py`` and committed with it.
@@ -271,7 +467,7 @@ that they show.
      - clock edge inside a 2.2 ps tap with a 6 ps window
      - 7.1
 
-4.2 Full-Size Runs
+5.2 Full-Size Runs
 ------------------
 
 ``gen_cases.py --full --out <folder>`` writes the three full-size runs, which
@@ -281,7 +477,7 @@ intervals from 0 to 10 µs (about 27 million clocks), and ``full_coarse_w24``
 measures 2^24 - 1 clocks. ``check.py --metrics`` prints the rms interval error
 and the largest bin-center error of a run against the line truth.
 
-5. Cover Points
+6. Cover Points
 ===============
 
 The cover points of the top level are given in the following table with the
@@ -331,7 +527,7 @@ A code error (non-monotone word or overrun) cannot be produced at the top level
 by the line model without a metastable pattern that the testbench draws at
 random, so it is covered by the decoder's unit tests only.
 
-6. Running
+7. Running
 ==========
 
 The cases are regenerated by ``python3 dv/model/gen_cases.py`` and checked
