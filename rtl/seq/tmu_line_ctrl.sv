@@ -58,6 +58,7 @@ module tmu_line_ctrl
   logic        [WINDOW_W-1:0] window_d;
 
   logic                       rise_counted;
+  logic                       settle_arm;
   logic                       settling;
   logic                       waiting;
   logic        [   ORD_W-1:0] remaining_now;
@@ -66,12 +67,15 @@ module tmu_line_ctrl
   // Rises of the previous capture are never counted again
   assign rise_counted   = rise_i && !rise_mask_i;
 
-  // A line armed without chaining waits from its arm cycle on, so a line that
-  // is already low releases in the cycle after its arm.
-  assign settling       = (state_q == LINE_SETTLE) || (arm_i && chained_i);
-  assign waiting        = (state_q == LINE_WAIT) || (arm_i && !chained_i);
+  // Only a chained line with the arming line's own source settles, because
+  // its level may not show the arming edge yet. Any other line waits from its
+  // arm cycle on, so a line that is already low releases in the next cycle.
+  // A stale level of another source can only delay that release.
+  assign settle_arm     = arm_i && chained_i && same_source_i;
+  assign settling       = (state_q == LINE_SETTLE) || settle_arm;
+  assign waiting        = (state_q == LINE_WAIT) || (arm_i && !settle_arm);
   assign remaining_now  = arm_i ? ordinal_i - 1'b1 : remaining_q;
-  assign count_rise     = waiting && rise_counted && (remaining_now != '0);
+  assign count_rise     = waiting && rise_counted && (remaining_now != '0) && !(arm_i && chained_i);
 
   // Outputs do not depend on kill_i, which is derived from the captures. A
   // kill in the same cycle still closes the line.
@@ -102,6 +106,11 @@ module tmu_line_ctrl
     if (waiting && !arm_i && chained_q && rise_counted && (remaining_now == '0)) begin
       guard_arm_o = 1'b1;
     end
+
+    // A rise in the arm cycle of a chained line may precede the arming edge
+    if (arm_i && chained_i && !same_source_i && rise_counted) begin
+      guard_arm_o = 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -118,7 +127,7 @@ module tmu_line_ctrl
       chained_d   = chained_i;
       remaining_d = ordinal_i - 1'b1;
       settle_d    = SETTLE_W'(SETTLE_CYCLES - 2);
-      state_d     = chained_i ? LINE_SETTLE : LINE_WAIT;
+      state_d     = settle_arm ? LINE_SETTLE : LINE_WAIT;
     end else begin
       unique case (state_q)
         LINE_SETTLE: begin

@@ -1013,6 +1013,32 @@ module tb_edge_seq;
     exp_q.push_back(end_exp(2, job, ERR_NONE, 0));
     finish_scenario("min_high_low_11T_mode5", 400);
 
+    // High 6T in mode 3, the stop line has another source and does not settle
+    job = mk_job(MODE_WIDTH, 4, 0, 1, 4, 1, 1, 3, 0, 400, 0, 8'hE4);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(4, b + 20.05, b + 26.05);
+    add_pulse(4, b + 50.5, b + 56.5);
+    add_pulse(4, b + 80.997, b + 86.997);
+    exp_q.push_back(meas_exp(1, job, at(b + 20.05), at(b + 26.05), 0, 0, 0, 1));
+    exp_q.push_back(meas_exp(2, job, at(b + 50.5), at(b + 56.5), 0, 0, 0, 1));
+    exp_q.push_back(meas_exp(3, job, at(b + 80.997), at(b + 86.997), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(3, job, ERR_NONE, 0));
+    finish_scenario("min_high_6T_mode3", 400);
+
+    // Duty cycle at 20 MHz, 9T high and 9T low, one measurement per two periods
+    job = mk_job(MODE_DUTY, 7, 0, 1, 0, 0, 0, 3, 0, 400, 0, 8'hE5);
+    start_job(job, p);
+    b = real'(p);
+    add_clock(7, b + 20.3, 18, 9, 7);
+    for (int k = 0; k < 3; k++) begin
+      exp_q.push_back(
+        meas_exp(
+        k + 1, job, at(b + 20.3 + 36 * k), at(b + 29.3 + 36 * k), at(b + 38.3 + 36 * k), 0, 0, 1));
+    end
+    exp_q.push_back(end_exp(3, job, ERR_NONE, 0));
+    finish_scenario("duty_20mhz_9T", 400);
+
     // Low 3.8T before the edge gives a guard error
     job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 400, 0, 8'hE3);
     start_job(job, p);
