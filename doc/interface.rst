@@ -50,11 +50,12 @@ edge n. Phase-shifted edge j is at j·T + T/4.
 Each domain has an active-low asynchronous reset that is deasserted through a
 reset synchronizer inside the block.
 
-While the main domain is in reset (``rst_ni`` low, and for two clocks after it
-rises), PREADY and TVALID are low, the trigger is ignored and every line is
+While the main domain is in reset, PREADY and TVALID are low, the trigger is ignored and every line is
 held clear. A main reset discards the queue, the running job, every record not
 yet sent and the calibration state, and returns every register to its reset
-value. After it the fine tables are linear and the calibration histograms are
+value. PREADY is first high after the third rising edge of ``clk_i`` that
+follows the rise of ``rst_ni``, and an access phase that starts earlier is
+extended by wait states. After a main reset the fine tables are linear and the calibration histograms are
 cleared in the first 128 clocks before a collection can start.
 
 A phase-shifted reset alone (``rst_ps_ni``) stops the phase-shifted counter and
@@ -190,7 +191,10 @@ capture window of the synchronizer flop, must stay below T/8 at every corner.
 
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
 read as zero and ignore writes. Every access completes with PREADY high in its
-access phase (no wait states) once the main domain is out of reset.
+access phase (no wait states) once the main domain is out of reset. A read
+returns the register value in the cycle of its access phase, and an event in
+that cycle is seen by the next read. CMD actions, including the push into the
+queue, take effect in the cycle after the access phase.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -294,7 +298,10 @@ access phase (no wait states) once the main domain is out of reset.
 Any other address, and any address with ``paddr_i[1:0]`` not zero, completes
 with PSLVERR and records a bad-address error. Writes to read-only registers are
 ignored without error. ``pstrb_i`` selects the byte lanes written in RW
-registers and in CMD. PPROT is not checked.
+registers and in CMD. PPROT is not checked. PSTRB also selects the byte lanes
+of IRQ_STATUS and ERR_FLAGS, so a one in a lane that is not strobed clears
+nothing. Any write to ERR_INFO or MISSED_TRIG clears it, whatever PWDATA and
+PSTRB hold.
 
 .. list-table:: Register fields
    :header-rows: 1
@@ -376,7 +383,7 @@ registers and in CMD. PPROT is not checked.
      - CODE (section 10)
    * - ERR_INFO
      - 5:4
-     - EDGE, line of a missing edge or guard error
+     - EDGE, line of a missing edge, zero for a measurement error
    * - ERR_INFO
      - 15:8
      - TAG of the job
@@ -386,6 +393,21 @@ registers and in CMD. PPROT is not checked.
    * - ERR_FLAGS
      - 11:1
      - bit c set when an error with code c occurred
+   * - MISSED_TRIG
+     - 15:0
+     - count
+   * - PERIOD_FS
+     - 31:0
+     - period
+   * - TAP_NOMINAL
+     - 17:0
+     - nominal tap
+   * - CAL_HITS
+     - 23:0
+     - hits
+   * - JOBS_DONE
+     - 31:0
+     - count
    * - JOB_CTRL
      - 2:0
      - MODE (section 6)
@@ -428,13 +450,18 @@ in the same cycle as the clear sets the bit. ``irq_o`` is the OR of IRQ_STATUS
 and IRQ_EN bit by bit. ERR_INFO holds the first error recorded after it was
 last cleared (CODE zero means empty). When several errors arrive in one cycle
 it keeps an APB error first, then a missed trigger, then a measurement or job
-error.
+error. For a queue-full or bad-descriptor error TAG is the staged descriptor's
+TAG and REP is zero. For a bad-address error and a missed trigger TAG and REP
+are zero. JOB_DONE, JOB_ERR and MEAS_ERR are raised, and ERR_INFO is updated,
+when the statistics unit takes a job's end token or a flagged measurement, in
+result order. The job's records may still be on their way to the stream then.
 
 A push is refused with PSLVERR when the queue is full (queue-full error) or
 the staged descriptor is invalid (bad-descriptor error), and the whole CMD
 write then has no effect. A descriptor is invalid when MODE is 7, REPS is 0,
 TIMEOUT is 0, HIST_SHIFT is above 47, the start ORDINAL is 0, or the stop
-ORDINAL is 0 in a mode that uses it.
+ORDINAL is 0 in a mode that uses it. A push to a full queue records a
+queue-full error even when the staged descriptor is also invalid.
 
 6. Jobs
 =======
@@ -508,8 +535,10 @@ MISSED_TRIG, records a missed-trigger error and sets IRQ MISSED.
 A repetition is armed only when the sequencer holds one of the 4 assembler
 slots. The next repetition is armed in the cycle after the last capture of the
 previous one. After the last repetition, or when the job ends early, an end
-token follows the job's last measurement through the result path. The job's
-records are sent, then its lines return to calibration.
+token follows the job's last measurement through the result path. When the end
+token has left the sequencer the lines return to calibration. The oscillator
+is then selected, the gates open, and the first hit follows a settling time of
+4 clocks.
 
 6.3 Edge sequence
 -----------------
@@ -525,6 +554,11 @@ line's synchronized level, which is the selected channel after invert.
    the capture is seen. Its main-domain stamp is the coarse count in that cycle.
 4. It closes the clear in the cycle after the capture is seen.
 
+A line armed directly (line 0, and line 1 in modes 0 to 2) counts rises from
+its arm cycle. When it has nothing left to count and its level is low, it
+releases in the next cycle. A rise seen in the cycle after a capture belongs to
+that capture and is not counted by a new arm.
+
 A rise seen in cycles R to R+3 gives a guard error, because the gate may have
 opened on a high signal. Order rules keep edges paired with the right
 measurement:
@@ -535,19 +569,28 @@ measurement:
   discarded and line 1 arms again. A start captured within LEAD clocks after
   the stop gives a negative interval.
 - In modes 3 to 6 line 1 is armed in the cycle in which line 0's capture is
-  seen, and line 2 in the cycle in which line 1's capture is seen. Such a line
-  then settles for 4 cycles. A rise seen in those cycles gives a guard error,
-  except for one rise when the line has the same channel and polarity as the
-  line that armed it (the arming edge itself).
+  seen, and line 2 in the cycle in which line 1's capture is seen. A line with
+  the same channel and polarity as the line that armed it settles in cycles c
+  to c+3 (c is the arm cycle) and releases in cycle c+5 at the earliest,
+  because its level may not yet show the arming edge. One rise in those cycles
+  is the arming edge itself, and any other gives a guard error. A line with
+  another source does not settle, because a stale level can only delay its
+  release. A rise in its arm cycle gives a guard error, and it is not counted
+  as an ordinal edge.
+- A stop captured in cycle c1 is discarded in cycle c1+LEAD+1 when line 0 has
+  not captured in cycles c1 to c1+LEAD, also when line 0 captures in that
+  cycle. Line 1 arms again in the same cycle.
 - Line 0 is armed for the next repetition only after every line of the
   current repetition has captured.
 
-A repetition completes when each line it uses has captured. The timeout counts
-the clocks from each repetition's arm, and for a trigger-waiting job from the
-cycle it left the queue until its trigger. On expiry the job ends with a
+A repetition completes when each line it uses has captured. A repetition armed
+in cycle a expires in cycle a+TIMEOUT, and a trigger-waiting job that left the
+queue in cycle p expires in cycle p+TIMEOUT. On expiry the job ends with a
 missing-edge error naming the lowest line not yet captured, or with a
 missing-trigger error. A capture in the cycle of expiry completes the
-repetition. Stalls for an assembler slot are not counted in the timeout.
+repetition, and a trigger in that cycle arms the job. An abort in the cycle of
+expiry takes precedence. Stalls for an assembler slot are not counted in the
+timeout.
 
 The following minimum times follow from these rules, with the 2-stage
 synchronizer and the settling time. They hold with margin for the capture
@@ -560,10 +603,16 @@ window and the level-path offset.
      - Minimum
    * - selected level low before a measured edge
      - 6 T
-   * - pulse width, high time in modes 3, 5 and 6
-     - 11 T
-   * - period between measured edges of one line
+   * - high time in modes 3, 5 and 6, low time in modes 5 and 6
+     - 6 T
+   * - period between measured edges of one line, and start to stop in mode 4
+       on the same channel and polarity
      - 12 T
+
+Without a capture window the rules guarantee a low time above 5 T. Each
+figure in the table adds the synchronizer margins. A duty-cycle or frequency
+job takes one measurement every second period, because line 0 is armed again
+only after line 2 has captured.
 
 6.4 Abort and flush
 -------------------
@@ -571,7 +620,8 @@ window and the level-path offset.
 ABORT ends the running or trigger-waiting job with an aborted error. Its
 completed measurements are reported and summarized. An abort seen in or after
 the cycle in which the job's last repetition completes does not change that
-job. FLUSH discards every job still in the queue. ABORT and FLUSH written
+job. An abort in the cycle in which a job leaves the queue ends that job with
+an aborted error and no measurement. FLUSH discards every job still in the queue. ABORT and FLUSH written
 together end the running job and empty the queue.
 
 7. Fine Time
@@ -647,7 +697,8 @@ conditions of the reference document (Chip delay parameter measurement based on
 dynamic selection unit and anti-metastability TDCs, section 2.4).
 
 S saturates at 2^(COARSE_W+1) - 1. A saturated S or |N| ≥ 2^COARSE_W gives a
-range error.
+range error. For an edge with a coarse error or a saturated S the slip is taken
+as 0.
 
 9. Results
 ==========
@@ -663,8 +714,20 @@ In modes 5 and 6 the high time is the femtosecond interval from line 0 to line
 1 and the period the one from line 0 to line 2. The duty cycle is
 ``round(2^16 · high / period)`` and the frequency
 ``round(10^15 · 2^16 / period)``. Every rounding in this section is to the
-nearest integer with ties away from zero. A period of zero or less, or a
-negative high time, gives a range error and a value of zero.
+nearest integer with ties away from zero.
+
+The following cases give a range error. I is taken modulo 2^42, and only a
+count that already gives a range error can wrap.
+
+- In modes 0 to 4, |N| ≥ 2^COARSE_W or a saturated span. The interval is still
+  reported.
+- A femtosecond value that does not fit in 48-bit two's complement. It is
+  reported as zero. In modes 5 and 6 this applies to the high time and the
+  period separately.
+- In modes 5 and 6, |N| ≥ 2^COARSE_W in either interval (line 0 to line 1 and
+  line 0 to line 2), a period of zero or less, a negative high time, or a duty
+  cycle or frequency of 2^47 or more. The first payload beat is then zero,
+  while the high time and the period keep their computed values.
 
 9.2 Statistics
 --------------
@@ -676,6 +739,10 @@ the minimum and maximum of x (signed), x0, the sum of d (65 bits, signed) and
 the sum of d squared (112 bits, unsigned), all exact. The histogram counts each
 valid d in bin ``clamp((d >>> HIST_SHIFT) + 32, 0, 63)``, where the shift is
 arithmetic (rounding toward minus infinity).
+
+A measurement with a range, guard or coarse flag is counted as an error, and
+one with a code flag as a code error. A measurement with both is counted in
+both.
 
 10. Errors
 ==========
@@ -745,8 +812,10 @@ it carries. Every error is recorded in ERR_INFO and ERR_FLAGS.
 
 Every record is one header beat followed by its payload beats, with
 ``tlast_o`` on the last beat. Records are never interleaved, and a job's
-records leave in repetition order, then its summary and its histogram.
-Calibration records leave only between jobs.
+records leave in repetition order, then its summary and its histogram. A
+record keeps the stream from its header to its last beat. Between records,
+statistics records take priority over calibration records, so a job's
+histogram directly follows its summary.
 
 .. list-table:: Header beat
    :header-rows: 1
@@ -768,10 +837,11 @@ Calibration records leave only between jobs.
      - CODE: measurement error code, or the job's end code in summary and
        histogram (0, 1, 2 or 11)
    * - 18:17
-     - EDGE: line of a missing edge
+     - EDGE: line of a missing edge in the summary and histogram of a job
+       that ended with code 2, zero otherwise
    * - 16:13
      - FLAGS: code, guard, coarse, range (bit 13); in a summary the OR over
-       the job
+       every measurement of the job; zero in a histogram
    * - 12:0
      - zero
 
@@ -806,7 +876,9 @@ are sign-extended to 64 bits.
 The counts beat of a summary holds the valid count in bits 15:0, the count of
 measurements with a range, guard or coarse error in 31:16, the count with a
 code error in 47:32 and the measurements done in 63:48. With no valid
-measurement the other seven beats are zero.
+measurement the other seven beats are zero. The sum of d fills two beats as a
+128-bit two's complement value, low beat first. The sum of d squared fills two
+beats as a 128-bit unsigned value whose bits 127:112 are zero.
 
 12. Concurrent Requests
 =======================
@@ -828,6 +900,10 @@ Requests that meet on one resource resolve as follows.
      - ordered by APB, one access at a time
    * - abort in or after the cycle the last repetition completes
      - no effect on that job
+   * - abort in the cycle a job leaves the queue
+     - that job ends aborted, with no measurement
+   * - abort in the cycle a timeout expires
+     - the job ends aborted
    * - swap request or finished pass during a job
      - swap after the job ends, the next job waits for it
    * - capture in the cycle the timeout expires
@@ -838,3 +914,11 @@ Requests that meet on one resource resolve as follows.
      - the bit stays set
    * - several errors in one cycle
      - ERR_INFO keeps the APB error, then the missed trigger
+   * - ERR_INFO or MISSED_TRIG clear with an error in the same cycle
+     - the new error is recorded, MISSED_TRIG reads 1
+   * - ERR_FLAGS clear with an error in the same cycle
+     - the bit stays set
+   * - PUSH and FLUSH in one CMD write
+     - the jobs queued before are discarded, the pushed job is kept
+   * - PUSH and ABORT in one CMD write
+     - the abort does not affect the pushed job
