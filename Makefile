@@ -16,11 +16,11 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test unit top mutants clean
+.PHONY: all ci lint elab test unit top formal mutants clean
 all: lint elab test
 
 # Everything CI runs on a landing
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -33,6 +33,10 @@ TOP_TESTS  :=
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
 test: unit top
+
+# Proofs at small sizes
+FORMAL_TESTS ?=
+formal: $(FORMAL_TESTS)
 
 # ----------------------------------------------------------------------------
 # Lint and elaboration
@@ -51,3 +55,26 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and static timing of the full-size block on ASAP7
+# ----------------------------------------------------------------------------
+SYN_BUILD    := $(abspath $(BUILD))/syn
+SYN_CONFIG   := $(abspath syn/config.mk)
+SYN_FLOW     := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+                WORK_HOME=$(SYN_BUILD) TMU_SRC=$(SYN_BUILD)/src
+SYN_NETLIST  := $(SYN_BUILD)/results/asap7/tmu/base/1_2_yosys.v
+
+.PHONY: synth
+synth:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(SYN_BUILD)
+	mkdir -p $(SYN_BUILD)/src $(SYN_BUILD)/sta
+	cp -r rtl $(SYN_BUILD)/src/
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	set -o pipefail; \
+	WC_LIB_FILES="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	STA_NETLIST=$(SYN_NETLIST) STA_SDC=$(abspath syn/tmu.sdc) STA_REPORTS=$(SYN_BUILD)/sta \
+	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_BUILD)/sta.log
+	$(PYTHON) scripts/synth_report.py $(SYN_BUILD)

@@ -59,9 +59,13 @@ extended by wait states. After a main reset the fine tables are linear and the c
 cleared in the first 128 clocks before a collection can start.
 
 A phase-shifted reset alone (``rst_ps_ni``) stops the phase-shifted counter and
-its stamps. Every measurement with an edge whose main-domain rise is seen while
-that reset or its synchronized release is in progress, or within 8 clocks after
-it, carries a coarse error and is left out of the statistics. The job
+its stamps. Let A be the first ``clk_i`` edge after ``rst_ps_ni`` falls, and R
+the first ``clk_i`` edge after the phase-shifted reset synchronizer releases
+(the second ``clk_ps_i`` edge after ``rst_ps_ni`` rises). Every measurement with
+an edge whose main-domain rise is seen in a cycle from A-4 to R+8 carries a
+coarse error and is left out of the statistics. Either bound can move one
+cycle later through synchronizer resolution. A rise seen within 10 cycles
+after the main domain leaves reset carries the same error. The job
 continues. The phase-shifted counter is reloaded from the main counter when its
 domain leaves reset, and when the main domain leaves reset.
 
@@ -682,7 +686,10 @@ A free-running counter of COARSE_W bits runs in each domain. The phase-shifted
 counter is loaded so that its value in phase-shifted cycle j equals the main
 value in main cycle j. A rise of a line's level is stamped with its domain's
 counter value in the cycle the rise is seen, and the phase-shifted stamps are
-retimed into the main domain.
+retimed into the main domain. The phase-shifted stamp P paired with a main
+stamp M is that of the same line's phase-shifted rise whose offset M - P is 0,
+1, -1 or 2, preferred in that order. With no such rise the edge carries a
+coarse error.
 
 For a captured edge with main stamp M, phase-shifted stamp P and fine time f,
 the offset is o = (M - P) mod 2^COARSE_W, which must be 0 or 1 (otherwise a
@@ -694,7 +701,11 @@ stop and start. This is exact while the synchronizer capture window plus the
 level-path offset stays below T/8, because every decision bound then lies at
 least that far from every sampling edge. It contains the four correction
 conditions of the reference document (Chip delay parameter measurement based on
-dynamic selection unit and anti-metastability TDCs, section 2.4).
+dynamic selection unit and anti-metastability TDCs, section 2.4) wherever they
+apply, that is with the level sampled together with tap 0, fine times below T,
+and the other edge sampled cleanly in both domains. The reference document's
+conditions alone would read the phase-shifted sample of the other edge from its
+fine time, which is wrong whenever that sample was metastable.
 
 S saturates at 2^(COARSE_W+1) - 1. A saturated S or |N| ≥ 2^COARSE_W gives a
 range error. For an edge with a coarse error or a saturated S the slip is taken
@@ -778,7 +789,8 @@ The following error codes are defined.
      - measurement flagged and kept
    * - 6
      - coarse
-     - offset out of range, no rise for a capture, phase-shifted reset
+     - offset out of range, no rise for a capture, no phase-shifted rise
+       paired with it, reset of either domain (section 2.2)
      - as range
    * - 7
      - queue full

@@ -59,7 +59,7 @@ package tmu_pkg;
   localparam int unsigned SETTLE_CYCLES  = SYNC_STAGES + 2;
   localparam int unsigned GUARD_CYCLES   = SYNC_STAGES + 1;
   localparam int unsigned TRIG_TO_ARM    = 2;
-  localparam int unsigned PAIR_LAT       = 4;   // main rise to stamp pair
+  localparam int unsigned PAIR_LAT       = 6;   // main rise to stamp pair
   localparam int unsigned LOOKUP_LAT     = 2;   // count to fine time
   localparam int unsigned NONMONO_WINDOW = 8;
 

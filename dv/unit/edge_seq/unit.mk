@@ -8,6 +8,7 @@ SEQ_TB_SRCS := rtl/pkg/tmu_pkg.sv rtl/seq/tmu_line_ctrl.sv rtl/seq/tmu_edge_seq.
 UNIT_TESTS += test-edge-seq
 
 test-edge-seq:
+	mkdir -p $(BUILD)/edge_seq
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_edge_seq -Mdir $(BUILD)/edge_seq \
 	    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -o vsim $(SEQ_TB_SRCS)
 	$(BUILD)/edge_seq/vsim $(VSIM_RUN)

@@ -13,6 +13,7 @@ REGFILE_SRCS  := rtl/pkg/tmu_pkg.sv \
 
 .PHONY: test-regfile
 test-regfile:
+	mkdir -p $(REGFILE_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_regfile --timescale 1ns/1ps -Mdir $(REGFILE_BUILD) \
 	    -o tb_regfile $(REGFILE_SRCS)
 	$(REGFILE_BUILD)/tb_regfile $(VSIM_RUN)

@@ -13,5 +13,6 @@ STATS_SRCS := rtl/pkg/tmu_pkg.sv \
 UNIT_TESTS += test-stats
 
 test-stats:
+	mkdir -p $(BUILD)/stats
 	$(VERILATOR) $(VSIM_FLAGS) --timescale 1ps/1ps --top-module tb_stats -Mdir $(BUILD)/stats $(STATS_SRCS)
 	$(BUILD)/stats/Vtb_stats $(VSIM_RUN)
