@@ -43,14 +43,11 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input
 
 def candidates(path):
     rows = []
-    in_assert = False
+    depth = 0
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         code = text.split("//")[0]
-        if "TMU_ASSERT" in code or "TMU_COVER" in code:
-            in_assert = not code.rstrip().endswith(")")
-            continue
-        if in_assert:
-            in_assert = not code.rstrip().endswith(")")
+        if depth > 0 or "TMU_ASSERT" in code or "TMU_COVER" in code:
+            depth += code.count("(") - code.count(")")
             continue
         if not code.strip() or SKIP.match(code):
             continue
@@ -84,8 +81,9 @@ def main():
                             input=listing, capture_output=True, text=True, check=True)
 
     if not TABLE.exists():
-        TABLE.write_text(HEADER)
-    existing = TABLE.read_text().splitlines()[1:]
+        TABLE.write_text("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the tree, never to the product.\n" + HEADER)
+    existing = [line for line in TABLE.read_text().splitlines()
+                if line.strip() and not line.startswith(("#", "id\t"))]
     next_id = len(existing) + 1
     with TABLE.open("a") as table:
         for index in picked.stdout.split():

@@ -55,7 +55,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line.strip() and not line.startswith(("#", "id\t"))]
     waived = set()
     if WAIVERS.exists():
         waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line}
