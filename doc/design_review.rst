@@ -1,0 +1,207 @@
+==============================
+Tynset-TMU Design Review
+==============================
+
+1. Scope
+========
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it and who were given only the requirements and the plan. Each
+finding below was shown with a concrete failing case. The plan was then fixed,
+and the fix is part of the specification. A second reading of the plan and the
+requirements added the cases of section 3. A case named in the last column is
+a top-level case in ``dv/tests/cases`` unless it names a unit test (``make
+test-<unit>``), a proof (``make formal-<unit>``) or a full-size target run
+(``make target-<name>``).
+
+2. Findings of the First Review
+===============================
+
+Every finding of the first review was rated serious. The findings are listed
+in the following table.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Propagation delay at 20 MHz, stop 19 ns after start, job armed at 5 ns.
+       The stop line is released at once and captures the stop of the
+       previous cycle, so every repetition reports -31 ns.
+     - serious
+     - The stop line is released only in a cycle after the start line's
+       release in the same repetition.
+     - ``dr1_prop_armed_mid``, ``test-edge-seq`` (assertion
+       ``a_release_order``)
+   * - 2
+     - Duty cycle at 20 MHz. Restarting the coarse counters per measurement
+       moves the origin while lines re-arm one by one, and the period comes
+       out as 4 clocks.
+     - serious
+     - Free-running counters in both domains, aligned at reset, and a stamp
+       per edge. Line 0 re-arms only after every line of the repetition has
+       captured.
+     - ``duty_freq_b2b``, ``mode5_duty``, ``mode6_freq``, ``test-coarse``
+   * - 3
+     - Frequency with per-measurement reports off. The iterative divider
+       needs more clocks than a measurement, its holding slot overflows and a
+       result is lost.
+     - serious
+     - A repetition is armed only with one of 4 assembler slots, returned
+       when the result pipeline takes the token. Downstream units use
+       valid/ready.
+     - ``test-assembler`` (credit stall of 400 clocks), ``reports_on_off``,
+       ``backpressure_long``
+   * - 4
+     - Jobs A, B and C with TREADY low. B's totals cannot drain, and C's first
+       result is added to them or dropped.
+     - serious
+     - Two statistics banks. A job starts only when a bank is free.
+     - ``test-stats`` (three jobs behind a 1,500-clock stall),
+       ``backpressure_long``
+   * - 5
+     - Trigger-wait job with ordinal 2. For the synchronizer latency after the
+       select change the level still shows the oscillator, a phantom rise is
+       counted, and the wrong edge is measured.
+     - serious
+     - The lines are taken when a job leaves the queue, a settling time of 4
+       clocks follows every select change, and the trigger arms after a fixed
+       delay.
+     - ``dr5_ordinal_after_select``, ``trigger_armed``
+   * - 6
+     - Period mode, start edge within 20 ps before a clock edge. The stop line
+       is armed by the start capture while its own synchronizer still reads
+       low, and the gate opens on a high level.
+     - serious
+     - A chained line of the same source settles for 4 cycles, and every
+       rise before its release that is not counted gives a guard error.
+     - ``dr6_period_window``, ``test-edge-seq``, ``formal-line-ctrl``
+   * - 7
+     - An offset of +400 ps between the level path and tap 0. An edge with
+       f = 2,450 ps gets a slip of -1 although it did not slip, a one-clock
+       error for about 2% of edges.
+     - serious
+     - Minimum and maximum delays on the level paths in the SDC. The
+       specification requires the offset plus the capture window to stay
+       below T/8. The proof and the testbench model the offset.
+     - ``formal-arbiter``, ``offset_pos_limit``, ``offset_neg_limit``
+   * - 8
+     - A stop 2^24 clocks after its start gives equal stamps and N = 0 with no
+       error.
+     - serious
+     - A saturating span counter from the measurement's first rise and a
+       range check on the corrected count.
+     - ``coarse_full_range`` (8-bit counters), ``test-edge-seq``
+       (``span_saturated_range``), ``target-coarse`` (24-bit counters)
+   * - 9
+     - A trigger-wait job whose trigger came early waits forever, because its
+       timeout starts only at an arm.
+     - serious
+     - The timeout also bounds the trigger wait from the cycle the job leaves
+       the queue. A missing-trigger error ends the job, and abort covers a
+       waiting job.
+     - ``trigger_missed_timeout``, ``abort_waiting``
+   * - 10
+     - ``rst_ps_ni`` asserts 30 ps before the main edge that retimes a
+       phase-shifted stamp. A wrong offset reaches the statistics before the
+       main domain sees the reset.
+     - serious
+     - Pairs are held for 6 cycles so that the synchronized reset flag covers
+       the last stamp. Edges near a reset of either domain carry a coarse
+       error, and the counters are realigned when a domain leaves reset.
+     - ``ps_reset_mid``, ``main_reset_mid``, ``test-coarse``
+   * - 11
+     - With re-arm taking up to 8 clocks, a 50 ns waveform at 50% duty needs
+       22 to 24 clocks per measurement.
+     - serious
+     - Each line re-arms on its own and releases in the cycle after its level
+       is seen low. The minimum times are stated in the specification.
+     - ``test-edge-seq`` (one measurement per 18 clocks),
+       ``target-throughput``
+   * - 12
+     - Bins 253 to 255 get no hits and calibrate to T, although late captures
+       land there. Errors reach 33 ps, and the linear table overflows 16 bits.
+     - serious
+     - Bins above the highest hit bin get 2^16 plus center(0). Table entries
+       are 18 bits and intervals 42 bits.
+     - ``cal_report``, ``test-cal``
+   * - 13
+     - The RMS target depends on an unstated tap profile. Six taps at +4.7 LSB
+       already exceed 10 ps.
+     - serious
+     - The profile is drawn once from the seed ``tynset-taps-1`` with at most
+       three taps above +3 LSB, and the budget is published in the test plan.
+     - ``dv/tests/cases/tap_profile.txt``, ``target-rms``
+   * - 14
+     - A calibration record with one value per beat needs 1,539 beats and
+       misses 2^23 + 1,000 clocks.
+     - serious
+     - One header and 256 beats of bin, hits and center per line, 771 beats
+       in all. A calibration is finished when its last beat is accepted.
+     - ``cal_report``, ``target-cal``
+   * - 15
+     - Full-size calibration, RMS and full-range runs take about 100 million
+       clocks, beyond the CI budget.
+     - serious
+     - The hit count and the counter width are parameters. Functional cases
+       run small, and the full-size runs are separate make targets.
+     - ``make test`` (small builds), ``make targets``
+
+3. Cases of the Second Reading
+==============================
+
+The cases of the second reading are listed in the following table. Each held
+for the plan.
+
+.. list-table:: Second reading
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Period mode, 100 ns signal, stop ordinal 3. The start line re-arms on
+       its own and captures the next period while the stop line still counts,
+       so later repetitions report 500 ns and 700 ns instead of 300 ns.
+     - serious
+     - Line 0 is armed for the next repetition only after every line of the
+       current one has captured.
+     - ``period_ordinal3``, ``test-edge-seq``
+       (``period_stop_ordinal3_start_waits``)
+   * - 2
+     - Propagation delay, job armed between a stop edge and the next start.
+       The stop of the previous cycle is captured first and every repetition
+       reports -60 ns.
+     - serious
+     - A stop captured first is discarded, and its line armed again, when no
+       start is captured within LEAD clocks of the descriptor. Negative
+       intervals within LEAD stay measurable.
+     - ``stale_stop``, ``negative_rise``, ``test-edge-seq``
+       (``stale_stop_discarded``)
+   * - 3
+     - Pulse width of 18 ns every 100 ns. The end of the pulse falls in the
+       settling window of the stop line and is ignored, so the next pulse's
+       end is measured and the result is 118 ns with no error.
+     - serious
+     - A chained line watches its rises from its arm cycle. A line of another
+       source does not settle at all, and any rise before its release that is
+       not counted gives a guard error. The 18 ns pulse is now measured.
+     - ``guard_short_pulse``, ``test-edge-seq`` (``min_high_6T_mode3``,
+       ``settle_guard_other_channel``)
+   * - 4
+     - A free-running oscillator of 50% duty fills the whole line with about
+       one period, so every word counts near 128 and the calibration is
+       useless. The testbench's single-step model hid this.
+     - serious
+     - In oscillator mode the macro presents a freshly cleared line with one
+       rising step per clock at the oscillator's phase (specification section
+       4.1). The testbench's macro model follows that contract.
+     - ``cal_report``, ``test-cal``
