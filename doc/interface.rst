@@ -664,7 +664,13 @@ the bins below k. Every bin above the highest bin with hits gets 2^16 plus
 center(0). The pass clears the histogram behind it.
 
 A finished table becomes active at the next job boundary with no lookup in
-flight. CAL_SWAP requests the same exchange of active and standby tables. A
+flight, and at once when no job is running. CAL_SWAP requests an exchange of
+the active and standby tables at the next such point, provided the standby
+table has been written by a pass since the last main reset. A CAL_SWAP while
+an exchange is already pending has no further effect, so a pass that finishes
+during a job and a CAL_SWAP in the same job give one exchange. After a main
+reset both tables of every line are linear, so a CAL_SWAP after the first
+exchange brings back the previous table. A
 running job always keeps the table it started with, and the next job does not
 start until the swap has happened. A measurement never reads a table that a
 pass is writing.
