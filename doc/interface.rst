@@ -668,9 +668,7 @@ flight, and at once when no job is running. CAL_SWAP requests an exchange of
 the active and standby tables at the next such point, provided the standby
 table has been written by a pass since the last main reset. A CAL_SWAP while
 an exchange is already pending has no further effect, so a pass that finishes
-during a job and a CAL_SWAP in the same job give one exchange. After a main
-reset both tables of every line are linear, so a CAL_SWAP after the first
-exchange brings back the previous table. A
+during a job and a CAL_SWAP in the same job give one exchange. A
 running job always keeps the table it started with, and the next job does not
 start until the swap has happened. A measurement never reads a table that a
 pass is writing.

@@ -2,37 +2,52 @@
 # config.mk : OpenROAD flow configuration of tmu_top on ASAP7
 # ============================================================================
 
-export PLATFORM            = asap7
-export DESIGN_NAME         = tmu_top
-export DESIGN_NICKNAME     = tmu
+export PLATFORM             = asap7
+export DESIGN_NAME          = tmu_top
+export DESIGN_NICKNAME      = tmu
 
-TMU_ROOT                  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+# TMU_SRC points at a snapshot of the tree when the RTL is copied before a run.
+TMU_ROOT                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TMU_SRC                    ?= $(TMU_ROOT)
 
-export VERILOG_FILES       = $(addprefix $(TMU_ROOT)/,$(shell grep -v '^+' $(TMU_ROOT)/rtl/tmu.f))
-export VERILOG_INCLUDE_DIRS = $(TMU_ROOT)/rtl/pkg
-export VERILOG_DEFINES     = -DTMU_USE_MACROS -DSYNTHESIS
-export SDC_FILE            = $(TMU_ROOT)/syn/tmu.sdc
+export VERILOG_FILES        = $(addprefix $(TMU_SRC)/,$(shell grep -v '^+' $(TMU_SRC)/rtl/tmu.f))
+export VERILOG_INCLUDE_DIRS = $(TMU_SRC)/rtl/pkg
+export VERILOG_DEFINES      = -DTMU_USE_MACROS
+export SDC_FILE             = $(TMU_ROOT)/syn/tmu.sdc
 
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
+export ABC_CLOCK_PERIOD_IN_PS = 2777.78
 
-# RAM wrappers map to these macros
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export GDS_ALLOW_EMPTY     = fake.*
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS      = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                              $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                              $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY      = fake.*
 
-# Slow and fast corners
-export CORNER              = WC
-export CORNERS             = WC BC
-export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# ----------------------------------------------------------------------------
 # Floorplan
-export CORE_UTILIZATION    = 40
-export CORE_ASPECT_RATIO   = 1
-export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.55
-export MACRO_PLACE_HALO    = 2 2
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION     = 40
+export CORE_ASPECT_RATIO    = 1
+export CORE_MARGIN          = 2
+export PLACE_DENSITY        = 0.55
+export MACRO_PLACE_HALO     = 2 2

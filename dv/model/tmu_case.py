@@ -42,6 +42,8 @@ class Case:
     end: int = 0
     pin_times: dict = field(default_factory=dict)
     pin_levels: dict = field(default_factory=dict)
+    options: set = field(default_factory=set)
+    forced_guard: set = field(default_factory=set)
 
     def finish_pins(self):
         """Sort the pin events of every channel and keep only real changes."""
@@ -72,6 +74,10 @@ def read_case(path):
     order = 0
     with open(path) as handle:
         for line_no, raw in enumerate(handle, 1):
+            # Checker options ride on comment lines that start with '#!'
+            if raw.startswith("#!"):
+                case.options.update(raw[2:].split())
+                continue
             text = raw.split("#", 1)[0].strip()
             if not text:
                 continue

@@ -98,6 +98,12 @@ class Macro:
             return self.meta_sync[key]
         return self.level(source, edge * self.period - self.offset)
 
+    def sample_ps(self, line, edge, source):
+        key = ("ps", line, edge)
+        if key in self.meta_sync:
+            return self.meta_sync[key]
+        return self.level(source, edge * self.period + self.period // 4 - self.offset)
+
     # ------------------------------------------------------------------------
     # Captured words
     # ------------------------------------------------------------------------

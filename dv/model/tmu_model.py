@@ -76,10 +76,16 @@ CAPTURE_SEEN = 1
 GUARD_CYCLES = 4
 JOB_GAP = 2
 RESET_TO_READY = 4
+PREADY_AFTER_RELEASE = 3
 CAL_CLEAR_CYCLES = 128
 CAL_PASS_CYCLES = 300
 CAL_REPORT_CYCLES = 3 * 260 + 20
-PS_RESET_TAIL = 12
+PS_WINDOW_BEFORE = 4
+PS_WINDOW_AFTER = 8
+PS_SYNC_TO_MAIN = 3
+MAIN_RESET_COARSE = 10
+PAIR_OFFSETS = (0, 1, -1, 2)
+STALL_DRAIN = 200
 RESET_SEND_MARGIN = 100
 NEAR = 2
 
@@ -193,7 +199,12 @@ class Model:
         self.irq_values = {}
         self.tready = 1
         self.tready_zero_since = 0
-        self.ps_windows = [(0, 8 + PS_RESET_TAIL)]
+        self.ps_windows = [(0, 8 + PS_SYNC_TO_MAIN + PS_WINDOW_AFTER)]
+        self.read_cycles = {}
+        self.access_cycles = {}
+        self.capture_seen = {}
+        self.forced_guard = set(getattr(case, "forced_guard", ()))
+        self.stall_windows = []
         self.sources = [[(0, None)] for _ in range(NUM_LINES)]
         self.sample_cache = {}
         self.reset_state(0, 8)
@@ -236,9 +247,14 @@ class Model:
             keep = [r for r in self.records if r.produced < self.tready_zero_since]
         self.records = keep
         self.reset_state(cycle, cycle + length)
+        self.ps_windows.append((cycle, cycle + length + PREADY_AFTER_RELEASE + MAIN_RESET_COARSE))
 
     def in_reset(self, cycle):
         return cycle <= self.release + 1
+
+    def stall_possible(self, cycle):
+        """Whether a repetition armed in `cycle` may have waited for an assembler slot."""
+        return any(begin <= cycle and (end is None or cycle <= end) for begin, end in self.stall_windows)
 
     def warn(self, cycle, text):
         self.warnings.append(f"cycle {cycle}: {text}")
@@ -249,22 +265,23 @@ class Model:
     def schedule(self):
         events = []
         cursor = 0
-        ready = 8 + RESET_TO_READY
+        ready = 8 + PREADY_AFTER_RELEASE
         for index, command in enumerate(self.case.commands):
             cycle = max(command.at, cursor)
             if command.kind in ("write", "write_err", "write_strb", "read", "read_err"):
-                cycle = max(cycle, ready)
-                events.append((cycle + 1, index, command))
-                cursor = cycle + 2
+                # Setup phase in `cycle`, access phase extended until PREADY rises
+                access = max(cycle + 1, ready)
+                events.append((access, index, command))
+                self.access_cycles[index] = access
+                if command.kind in ("read", "read_err"):
+                    self.read_cycles[index] = access
+                cursor = access + 1
             elif command.kind == "reset":
                 length = parse_number(command.args[1])
                 if command.args[0] == "main":
-                    ready = max(ready, cycle + length + RESET_TO_READY)
+                    ready = max(ready, cycle + length + PREADY_AFTER_RELEASE)
                 events.append((cycle, index, command))
                 cursor = cycle
-            elif command.kind == "trigger":
-                events.append((cycle, index, command))
-                cursor = cycle + 1
             else:
                 events.append((cycle, index, command))
                 cursor = cycle
@@ -362,14 +379,23 @@ class Model:
             if args[0] == "main":
                 self.main_reset(cycle, parse_number(args[1]))
             else:
+                # A is the edge after the assertion and R the third edge after
+                # the release, where the reset synchronizer output rises.
                 length = parse_number(args[1])
-                self.ps_windows.append((cycle, cycle + length + PS_RESET_TAIL))
+                first = cycle + 1
+                last = cycle + length + PS_SYNC_TO_MAIN
+                self.ps_windows.append((first - PS_WINDOW_BEFORE, last + PS_WINDOW_AFTER))
             return
         if kind == "tready":
             value = 0 if args[0] == "0" else 1
             if self.tready and not value:
                 self.tready_zero_since = cycle
             self.tready = value
+            stalled = self.stall_windows and self.stall_windows[-1][1] is None
+            if args[0] != "1" and not stalled:
+                self.stall_windows.append([cycle, None])
+            elif args[0] == "1" and stalled:
+                self.stall_windows[-1][1] = cycle + STALL_DRAIN
             return
         if kind == "irq":
             self.irq_values[index] = int(bool(self.irq_status & self.regs[REG_IRQ_EN]))
@@ -458,14 +484,19 @@ class Model:
         self.irq_status |= irq
 
     def command(self, cycle, bits):
+        pushed = None
         if bits & CMD_PUSH:
-            self.push(cycle)
+            pushed = self.staged_job(cycle)
+            if pushed is None:
+                return
         if bits & CMD_ABORT:
             job = self.job
             if job is not None and job.phase != "done":
                 self.end_job(cycle, rec.ERR_ABORTED, 0)
         if bits & CMD_FLUSH:
             self.queue = []
+        if pushed is not None:
+            self.queue.append(pushed)
         if bits & CMD_CAL_START:
             self.cal_start(cycle)
         if bits & CMD_CAL_STOP:
@@ -473,7 +504,8 @@ class Model:
         if bits & CMD_CAL_SWAP:
             self.swap_request = True
 
-    def push(self, cycle):
+    def staged_job(self, cycle):
+        """The staged descriptor as a job, or None when the push is refused."""
         regs = self.regs
         control = regs[REG_JOB_CTRL]
         job = Job(mode=control & 7, trig_wait=control >> 4 & 1, report=control >> 5 & 1,
@@ -483,14 +515,14 @@ class Model:
                   reps=regs[REG_JOB_REPS] & 0xFFFF, lead=regs[REG_JOB_REPS] >> 16,
                   timeout=regs[REG_JOB_TIMEOUT], pushed=cycle)
         if len(self.queue) >= QUEUE_DEPTH:
-            self.record_error(rec.ERR_QUEUE_FULL, 0, 0, 0, IRQ_APB_ERR)
-            return
+            self.record_error(rec.ERR_QUEUE_FULL, 0, job.tag, 0, IRQ_APB_ERR)
+            return None
         invalid = (job.mode == 7 or job.reps == 0 or job.timeout == 0 or job.hist_shift > 47
                    or job.start.ordinal == 0 or (job.mode <= 4 and job.stop.ordinal == 0))
         if invalid:
-            self.record_error(rec.ERR_BAD_DESC, 0, 0, 0, IRQ_APB_ERR)
-            return
-        self.queue.append(job)
+            self.record_error(rec.ERR_BAD_DESC, 0, job.tag, 0, IRQ_APB_ERR)
+            return None
+        return job
 
     def trigger(self, cycle):
         if self.in_reset(cycle):
@@ -622,6 +654,37 @@ class Model:
     def rise_seen(self, line, cycle):
         return self.seen(line, cycle) and not self.seen(line, cycle - 1)
 
+    def seen_ps(self, line, cycle):
+        """Phase-shifted level in phase-shifted cycle `cycle` (sampled at edge cycle-1)."""
+        edge = cycle - 1
+        key = ("ps", line, edge)
+        value = self.sample_cache.get(key)
+        if value is None:
+            value = self.macro.sample_ps(line, edge, self.source_at(line, edge))
+            self.sample_cache[key] = value
+        return value
+
+    def rise_seen_ps(self, line, cycle):
+        return self.seen_ps(line, cycle) and not self.seen_ps(line, cycle - 1)
+
+    def stamp_position(self, line, cap, fine):
+        """Main rise cycle of a captured edge, its corrected position and a coarse flag."""
+        seen = cap.capture + CAPTURE_SEEN
+        main = next((c for c in (seen - 1, seen, seen + 1) if self.rise_seen(line, c)), None)
+        if main is None:
+            return seen, seen, True
+        paired = next((main - o for o in PAIR_OFFSETS if self.rise_seen_ps(line, main - o)), None)
+        if paired is None or main - paired not in (0, 1):
+            return main, main, True
+        offset = main - paired
+        if fine < 1 << 15:
+            slip = offset
+        elif fine >= 7 << 13:
+            slip = offset - 1
+        else:
+            slip = 0
+        return main, main - slip, False
+
     def arm_rep(self, job, cycle):
         job.phase = "rep"
         job.rep += 1
@@ -708,7 +771,8 @@ class Model:
                 if cycle >= state.count_start and self.rise_seen(line, cycle):
                     if cycle - state.count_start < NEAR:
                         self.warn(cycle, f"line {line} rise close to its arm")
-                    state.counted += 1
+                    if cycle - 1 not in self.capture_seen.get(source, ()):
+                        state.counted += 1
                 return
             state.state = "wait"
         if state.state == "wait":
@@ -735,6 +799,7 @@ class Model:
                 return
             state.capture = cycle
             state.seen = cycle + CAPTURE_SEEN
+            self.capture_seen.setdefault(source, set()).add(state.seen)
             state.count, state.nonmono, state.overrun = decode_word(bits)
             state.edge_time = self.macro.first_rise_after(source, release * self.period)
             state.state = "captured"
@@ -742,8 +807,15 @@ class Model:
         if state.state == "captured" and cycle == state.seen and not job.together:
             following = line + 1
             if following < job.lines:
-                exempt = job.source(following) == source
-                self.arm_line(job, following, cycle, settle=True, exempt=exempt)
+                if job.source(following) == source:
+                    self.arm_line(job, following, cycle, settle=True, exempt=True)
+                else:
+                    # Another source needs no settling. A rise in the arm
+                    # cycle is a guard error and is not counted.
+                    self.arm_line(job, following, cycle + 1, settle=False)
+                    if self.rise_seen(following, cycle):
+                        self.lines[following].guard = True
+                        self.warn(cycle, f"line {following} rise in its arm cycle")
 
     def lead_check(self, job, cycle):
         start = self.lines[0]
@@ -785,64 +857,84 @@ class Model:
         guard_lines = [l for l in used if caps[l].guard]
         if guard_lines:
             flags |= rec.FLAG_GUARD
-        for begin, end in self.ps_windows:
-            for cap in caps:
-                rise = cap.capture + 1
+        # Measurements without an excluding flag take the count from the
+        # capture clocks, which the arbiter must reproduce. A guard or coarse
+        # measurement takes it from the stamp rules, because its level rise
+        # need not be the captured edge.
+        positions = []
+        for line, cap in enumerate(caps):
+            rise, position, coarse = self.stamp_position(line, cap, fines[line])
+            for begin, end in self.ps_windows:
                 if begin <= rise <= end:
-                    flags |= rec.FLAG_COARSE
-                if begin - 4 <= rise < begin + NEAR or end - 6 < rise <= end + 6:
-                    self.warn(cycle, "edge close to a phase-shifted reset window")
+                    coarse = True
+                if begin - NEAR <= rise <= begin + 1 or end - 1 <= rise <= end + NEAR:
+                    self.warn(cycle, f"line {line} rise seen in cycle {rise} close to the reset coarse window"
+                                     f" {begin} to {end}")
+            if coarse:
+                flags |= rec.FLAG_COARSE
+                position = rise
+            positions.append(position)
         captures = [cap.capture for cap in caps]
+        if flags & (rec.FLAG_GUARD | rec.FLAG_COARSE):
+            captures = positions
+        else:
+            for line in range(1, len(caps)):
+                if positions[line] - positions[0] != captures[line] - captures[0]:
+                    self.warn(cycle, f"stamp rules give a count {positions[line] - positions[0]} for line {line},"
+                                     f" the capture clocks {captures[line] - captures[0]}")
         limit = 1 << self.coarse_w
         if max(captures) - min(captures) >= 2 * limit - 1:
             flags |= rec.FLAG_RANGE
         period_fs = self.regs[REG_PERIOD_FS]
 
+        # Interval to one line, modulo 2^42, and whether its count or its
+        # femtosecond value is out of range
         def interval(line):
             count = captures[line] - captures[0]
-            if abs(count) >= limit:
-                return None
-            value = rec.wrap_signed((count << 16) + fines[0] - fines[line], rec.INTERVAL_W)
-            return rec.wrap_signed(rec.interval_fs(value, period_fs), rec.VALUE_W)
+            fine = rec.wrap_signed((count << 16) + fines[0] - fines[line], rec.INTERVAL_W)
+            value = rec.interval_fs(fine, period_fs)
+            if not rec.fits_signed(value, rec.VALUE_W):
+                return 0, True
+            return value, abs(count) >= limit
 
         payload = []
         if job.mode <= 4:
-            value = interval(1)
-            if value is None:
+            value, bad = interval(1)
+            if bad:
                 flags |= rec.FLAG_RANGE
-                count = captures[1] - captures[0]
-                value = rec.interval_fs((count << 16) + fines[0] - fines[1], period_fs)
             payload = [value & rec.MASK64]
             truth = caps[1].edge_time - caps[0].edge_time
         else:
-            high = interval(1)
-            whole = interval(2)
-            if high is None or whole is None:
+            high, bad_high = interval(1)
+            whole, bad_whole = interval(2)
+            value = 0
+            if bad_high or bad_whole or whole <= 0 or high < 0:
                 flags |= rec.FLAG_RANGE
-                high = high or 0
-                whole = whole or 0
-                value = 0
-            elif whole <= 0 or high < 0:
-                flags |= rec.FLAG_RANGE
-                value = 0
             elif job.mode == 5:
                 value = rec.duty_value(high, whole)
             else:
                 value = rec.frequency_value(whole)
+            if value >= 1 << (rec.VALUE_W - 1):
+                flags |= rec.FLAG_RANGE
+                value = 0
             payload = [value & rec.MASK64, high & rec.MASK64, whole & rec.MASK64]
             truth = None
 
+        kind = "exact" if exact else "unknown"
+        if (job.tag, job.rep) in self.forced_guard:
+            flags |= rec.FLAG_GUARD
+            kind = "stall_guard"
         code = rec.flags_code(flags)
         if flags:
-            edge = guard_lines[0] if code == rec.ERR_GUARD else 0
-            self.record_error(code, edge, job.tag, job.rep, IRQ_MEAS_ERR)
+            self.record_error(code, 0, job.tag, job.rep, IRQ_MEAS_ERR)
         job.stats.add(value, flags, job.hist_shift)
         if job.report:
             beats = [rec.header(rec.REC_MEAS, job.mode, job.tag, job.rep, len(payload), code, 0, flags)]
             beats += payload
             context = self.edge_context(job, caps, fines)
-            kind = "exact" if exact else "unknown"
-            self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
+            record = rec.Record(beats, cycle, context, kind, truth=truth)
+            record.stall = self.stall_possible(job.rep_arm)
+            self.records.append(record)
         job.exact &= exact
         if job.rep >= job.reps:
             self.end_job(cycle, rec.ERR_NONE, 0)
@@ -875,7 +967,7 @@ class Model:
         kind = "exact" if job.exact else "unknown"
         beats = [rec.header(rec.REC_SUM, job.mode, job.tag, stats.done, 8, code, edge, stats.flags)]
         self.records.append(rec.Record(beats + stats.summary_payload(), cycle, context, kind))
-        beats = [rec.header(rec.REC_HIST, job.mode, job.tag, stats.valid, 16, code, edge, stats.flags)]
+        beats = [rec.header(rec.REC_HIST, job.mode, job.tag, stats.valid, 16, code, edge, 0)]
         self.records.append(rec.Record(beats + stats.hist_payload(), cycle, context, kind))
         self.job_free = cycle + JOB_GAP
         self.held_until = cycle + 8

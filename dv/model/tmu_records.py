@@ -66,6 +66,10 @@ def wrap_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def fits_signed(value, width):
+    return -(1 << (width - 1)) <= value < 1 << (width - 1)
+
+
 def linear_center(count, tap_nominal):
     return ((2 * count + 1) * tap_nominal + (1 << 8)) >> 9
 
@@ -241,6 +245,7 @@ class Record:
     line: int = 0
     hits_log2: int = 0
     truth: float = None
+    stall: bool = False
 
     def text(self):
         return header_text(self.beats[0])

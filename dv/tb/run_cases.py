@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
@@ -67,11 +68,11 @@ def read_known_issues(path):
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-def build_simulator(build_root, pair, rtl_list, build_jobs, verilator):
+def build_simulator(build_root, pair, rtl_list, build_jobs, verilator, extra_flags):
     coarse_w, hits = pair
     out_dir = build_root / f"top_{coarse_w}_{hits}"
     out_dir.mkdir(parents=True, exist_ok=True)
-    command = [verilator] + VERILATOR_FLAGS + [
+    command = [verilator] + VERILATOR_FLAGS + extra_flags + [
         "-j", str(build_jobs),
         f"-DTB_COARSE_W={coarse_w}", f"-DTB_HITS={hits}",
         "-f", str(rtl_list), "-f", str(TB_FILES),
@@ -103,7 +104,7 @@ def first_match(path, pattern):
     return ""
 
 
-def run_case(case, binary, run_dir, seed, checker):
+def run_case(case, binary, run_dir, seed, checker, cov_dir):
     """Returns an empty string on a pass, otherwise the reason for the failure."""
     name = case.stem
     out = run_dir / f"{name}.out"
@@ -114,6 +115,8 @@ def run_case(case, binary, run_dir, seed, checker):
         str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
         f"+case={case}", f"+out={out}",
     ]
+    if cov_dir is not None:
+        command.append(f"+verilator+coverage+file+{cov_dir / (name + '.dat')}")
     with open(log, "w") as handle:
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
@@ -163,16 +166,28 @@ def main():
                         help="seed of the random initial state")
     parser.add_argument("--rtl", default="rtl/tmu.f", help="RTL file list")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--no-build", action="store_true",
+                        help="run on the simulators already built in the build folder")
+    parser.add_argument("--build-only", action="store_true", help="build the simulators, run nothing")
     parser.add_argument("--known", default=str(KNOWN_ISSUES.relative_to(ROOT)),
                         help="known issues, one '<case>  <reason>' a line")
     parser.add_argument("--checker", default=str(CHECKER.relative_to(ROOT)),
                         help="checker script, called with the case and the .out file")
+    parser.add_argument("--vflags", default="",
+                        help="extra Verilator flags for the builds, e.g. coverage")
+    parser.add_argument("--cov-dir", default=None,
+                        help="folder for one coverage file per case")
     args = parser.parse_args()
 
     build_root = (ROOT / args.build).resolve()
     rtl_list = (ROOT / args.rtl).resolve()
     checker = (ROOT / args.checker).resolve()
     verilator = os.environ.get("VERILATOR", "verilator")
+    extra_flags = shlex.split(args.vflags)
+    cov_dir = None
+    if args.cov_dir:
+        cov_dir = (ROOT / args.cov_dir).resolve()
+        cov_dir.mkdir(parents=True, exist_ok=True)
     known = read_known_issues((ROOT / args.known).resolve())
     cases = find_cases(args.cases)
     if not cases:
@@ -195,12 +210,24 @@ def main():
 
     binaries = {}
     for pair in sorted(groups):
-        binary, reason = build_simulator(build_root, pair, rtl_list, args.build_jobs, verilator)
+        if args.no_build:
+            binary = build_root / f"top_{pair[0]}_{pair[1]}" / "Vtb"
+            reason = f"no simulator {binary}, build it first"
+            binary = binary if binary.exists() else None
+        else:
+            binary, reason = build_simulator(build_root, pair, rtl_list, args.build_jobs, verilator,
+                                             extra_flags)
         if binary is None:
             for case in groups[pair]:
                 failures[case.stem] = reason
         else:
             binaries[pair] = binary
+
+    if args.build_only:
+        for name, reason in failures.items():
+            print(f"FAIL  {name}: {reason}")
+        print(f"{len(binaries)} simulators built, {len(failures)} cases without one")
+        return 1 if failures else 0
 
     # Runs
     runs = {}
@@ -210,7 +237,7 @@ def main():
             run_dir.mkdir(exist_ok=True)
             for case in groups[pair]:
                 runs[case.stem] = pool.submit(run_case, case, binary, run_dir, args.seed,
-                                             checker)
+                                             checker, cov_dir)
         for name, future in runs.items():
             try:
                 reason = future.result()
