@@ -351,13 +351,14 @@ PSTRB hold.
      - QUEUE_FULL
    * - STATUS
      - 7
-     - CAL_COLLECTING
+     - CAL_COLLECTING, hits are being taken (fewer than 2^CAL_HITS_LOG2)
    * - STATUS
      - 8
      - CAL_PAUSED, collecting but the lines are held by a job
    * - STATUS
      - 9
-     - CAL_PASS, cumulative pass in progress
+     - CAL_PASS, from the last hit until the tables are finished, including
+       a wait for a pending exchange
    * - STATUS
      - 10
      - CAL_SWAP_PENDING
@@ -668,14 +669,25 @@ flight, and at once when no job is running. CAL_SWAP requests an exchange of
 the active and standby tables at the next such point, provided the standby
 table has been written by a pass since the last main reset. A CAL_SWAP while
 an exchange is already pending has no further effect, so a pass that finishes
-during a job and a CAL_SWAP in the same job give one exchange. A
+during a job and a CAL_SWAP in the same job give one exchange. A CAL_SWAP
+during a pass, or when the standby table has not been written by a pass since
+the last main reset, is ignored. A pass does not start while an exchange is
+pending. A collection that has all its hits waits for the exchange, and then
+its pass overwrites the new standby table. A
 running job always keeps the table it started with, and the next job does not
 start until the swap has happened. A measurement never reads a table that a
 pass is writing.
 
 Calibration holds the lines only while no job does. A job that leaves the
 queue pauses the collection, and the collection resumes afterwards with its
-hits kept. With CAL_CONTINUOUS set, a new collection starts after every swap of
+hits kept. CAL_START starts a collection when no collection or pass is in
+progress and is ignored otherwise. A CAL_START during the histogram clear is
+kept, and the collection starts when the clear ends. CAL_STOP abandons a
+collection, including one that has all its hits but whose pass has not
+started, and clears the histograms in 128 clocks. A CAL_STOP during a pass has
+no effect. CAL_START and CAL_STOP written together start a new collection
+after the clear. CAL_HITS reads 0 after a main reset or CAL_STOP and keeps
+2^CAL_HITS_LOG2 after a collection ends until the next one starts. With CAL_CONTINUOUS set, a new collection starts after every swap of
 a finished table. With no job and the stream ready, a calibration finishes
 within 2^CAL_HITS_LOG2 + 1,000 clocks of CAL_START. A calibration is finished
 when its tables are ready to swap and, with CAL_REPORT, the last beat of its
@@ -926,6 +938,14 @@ Requests that meet on one resource resolve as follows.
      - the repetition completes
    * - CAL_START while a job runs
      - collection starts paused
+   * - CAL_SWAP during a pass, or with an unwritten standby table
+     - ignored
+   * - CAL_STOP during a pass
+     - no effect
+   * - CAL_START during a collection or a pass
+     - no effect
+   * - CAL_START with CAL_STOP
+     - the collection restarts after the clear
    * - IRQ_STATUS clear with an event in the same cycle
      - the bit stays set
    * - several errors in one cycle
