@@ -37,7 +37,7 @@ OPERATORS = [
     ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
 ]
 
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
+SKIP = re.compile(r"^\s*(\w+\s*:\s*assert|//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"logic|typedef|function|endfunction|assert|cover|\))")
 
 

@@ -44,7 +44,7 @@ def run_one(row, timeout):
     (WORK / f"{ident}.log").write_text(log)
     if result.returncode == 0:
         return ident, "SURVIVED", ""
-    if "%Error" in log and "PASS" not in log and "FAIL" not in log:
+    if "V e r i l a t i o n   R e p o r t" not in log and "DONE (" not in log:
         return ident, "NO-BUILD", ""
     return ident, "KILLED", ""
 

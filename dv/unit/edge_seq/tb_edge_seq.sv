@@ -838,6 +838,29 @@ module tb_edge_seq;
     exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
     exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
     finish_scenario("settle_guard_other_channel", 400);
+
+    // Second rise of the same source inside the settling window
+    job = mk_job(MODE_PERIOD, 12, 0, 1, 12, 0, 1, 1, 0, 400, 0, 8'h92);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(12, b + 20.5, b + 21.5);
+    add_pulse(12, b + 22.9, b + 23.6);
+    add_pulse(12, b + 40.5, b + 45.5);
+    add_pulse(12, b + 60.5, b + 65.5);
+    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
+    finish_scenario("settle_second_rise_guard", 400);
+
+    // Rise of another source in the arm cycle of the chained line
+    job = mk_job(MODE_WIDTH, 13, 0, 1, 11, 1, 1, 1, 0, 400, 0, 8'h93);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(11, b + 10.5, b + 20.7);
+    add_pulse(13, b + 20.5, b + 27.5);
+    add_pulse(11, b + 30.5, b + 47.5);
+    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
+    finish_scenario("chained_arm_cycle_rise_guard", 400);
   endtask
 
   task automatic sc_missing_edge();
