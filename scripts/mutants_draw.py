@@ -84,7 +84,8 @@ def main():
         TABLE.write_text("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the tree, never to the product.\n" + HEADER)
     existing = [line for line in TABLE.read_text().splitlines()
                 if line.strip() and not line.startswith(("#", "id\t"))]
-    next_id = len(existing) + 1
+    numbers = [int(line.split("\t")[0][1:]) for line in existing]
+    next_id = max(numbers, default=0) + 1
     with TABLE.open("a") as table:
         for index in picked.stdout.split():
             number, text, name, pattern, replacement = pool[int(index)]

@@ -11,6 +11,7 @@ is never counted as a kill. Waived survivors are listed in the waiver file.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -18,6 +19,20 @@ import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
+EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
+EQY_SCRIPT = """[gold]
+read_slang -D SYNTHESIS -I {root}/rtl/pkg {root}/rtl/pkg/tmu_pkg.sv {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS -I {root}/rtl/pkg {root}/rtl/pkg/tmu_pkg.sv {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
 WORK = pathlib.Path("build/mutants")
 
 
@@ -35,6 +50,13 @@ def run_one(row, timeout):
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + new + "\n"
     target.write_text("".join(lines))
+
+    # The shipped front end must accept the mutated tree
+    check = subprocess.run(["slang", "--top", "tmu_top", "-f", "rtl/tmu.f", "-q"], cwd=tree,
+                           capture_output=True, text=True)
+    if check.returncode != 0:
+        (WORK / f"{ident}.log").write_text(check.stdout + check.stderr)
+        return ident, "NO-BUILD", ""
     try:
         result = subprocess.run(["make", "-C", str(tree), test, "BUILD=build", "JOBS=2"],
                                 capture_output=True, text=True, timeout=timeout)
@@ -47,6 +69,23 @@ def run_one(row, timeout):
     if "V e r i l a t i o n   R e p o r t" not in log and "DONE (" not in log:
         return ident, "NO-BUILD", ""
     return ident, "KILLED", ""
+
+
+def prove_equivalent(ident, path, timeout):
+    """Prove with eqy that the mutated module equals the original."""
+    tree = WORK / ident
+    top = pathlib.Path(path).stem
+    config = WORK / f"{ident}.eqy"
+    config.write_text(EQY_SCRIPT.format(root=pathlib.Path.cwd(), gold=pathlib.Path(path).resolve(),
+                                        gate=(tree / path).resolve(), top=top))
+    try:
+        result = subprocess.run(["eqy", "-f", str(config), "-d", str(WORK / f"{ident}_eqy")],
+                                capture_output=True, text=True, timeout=timeout,
+                                env={**os.environ, "TMPDIR": "/tmp"})
+    except subprocess.TimeoutExpired:
+        return False
+    (WORK / f"{ident}_eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
 
 
 def main():
@@ -62,14 +101,34 @@ def main():
         waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line}
     WORK.mkdir(parents=True, exist_ok=True)
 
+    equivalent = set()
+    if EQUIVALENT.exists():
+        equivalent = {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()[1:]
+                      if line}
+    paths = {row[0]: row[1] for row in rows}
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+
+        # Survivors listed as equivalent must be proved so in this run
+        proofs = {ident: pool.submit(prove_equivalent, ident, paths[ident], args.timeout)
+                  for ident, outcome, _ in outcomes
+                  if outcome == "SURVIVED" and ident in equivalent}
+        proved = {ident: future.result() for ident, future in proofs.items()}
 
     failed = 0
     passed = 0
     for ident, outcome, _ in outcomes:
-        ok = outcome == "KILLED" or (outcome == "SURVIVED" and ident in waived)
-        label = outcome + (" (waived)" if outcome == "SURVIVED" and ident in waived else "")
+        label = outcome
+        ok = outcome == "KILLED"
+        if outcome == "SURVIVED" and proved.get(ident):
+            ok = True
+            label = "SURVIVED, proved equivalent by eqy"
+        elif outcome == "SURVIVED" and ident in proofs:
+            label = "SURVIVED, equivalence proof failed"
+        elif outcome == "SURVIVED" and ident in waived:
+            ok = True
+            label = "SURVIVED (waived)"
         print(f"{ident} {label}")
         passed += ok
         failed += not ok
