@@ -44,10 +44,20 @@ def run_one(row, timeout):
     shutil.copytree(".", tree, ignore=shutil.ignore_patterns("build", ".git"))
     target = tree / path
     lines = target.read_text().splitlines(keepends=True)
+
+    # The drawn line is found by its text, white space folded, so that edits
+    # elsewhere in the file do not move it out of reach
+    def folded(text):
+        return " ".join(text.split())
+
     number = int(line) - 1
-    if number >= len(lines) or lines[number].strip() != old:
-        return ident, "LINE-GONE", ""
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    if number >= len(lines) or folded(lines[number]) != folded(old):
+        matches = [index for index, text in enumerate(lines) if folded(text) == folded(old)]
+        if len(matches) != 1:
+            return ident, "LINE-GONE", ""
+        number = matches[0]
+    current = lines[number]
+    indent = current[: len(current) - len(current.lstrip())]
     lines[number] = indent + new + "\n"
     target.write_text("".join(lines))
 
@@ -92,10 +102,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     args = parser.parse_args()
 
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()
             if line.strip() and not line.startswith(("#", "id\t"))]
+    if args.ids:
+        rows = [row for row in rows if row[0] in args.ids]
     waived = set()
     if WAIVERS.exists():
         waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line}
