@@ -21,11 +21,11 @@ TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
 EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 EQY_SCRIPT = """[gold]
-read_slang -D SYNTHESIS -I {root}/rtl/pkg {root}/rtl/pkg/tmu_pkg.sv {gold} --top {top}
+read_slang -D SYNTHESIS -f {gold} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS -I {root}/rtl/pkg {root}/rtl/pkg/tmu_pkg.sv {gate} --top {top}
+read_slang -D SYNTHESIS -f {gate} --top {top}
 prep -top {top}
 
 [strategy sby]
@@ -86,8 +86,21 @@ def prove_equivalent(ident, path, timeout):
     tree = WORK / ident
     top = pathlib.Path(path).stem
     config = WORK / f"{ident}.eqy"
-    config.write_text(EQY_SCRIPT.format(root=pathlib.Path.cwd(), gold=pathlib.Path(path).resolve(),
-                                        gate=(tree / path).resolve(), top=top))
+    root = pathlib.Path.cwd()
+    gold_list = []
+    gate_list = []
+    for entry in pathlib.Path("rtl/tmu.f").read_text().split():
+        if entry.startswith("+incdir+"):
+            include = "+incdir+" + str(root / entry[len("+incdir+"):])
+            gold_list.append(include)
+            gate_list.append(include)
+        else:
+            gold_list.append(str(root / entry))
+            gate_list.append(str((tree / entry).resolve() if entry == path else root / entry))
+    (WORK / f"{ident}_gold.f").write_text("\n".join(gold_list) + "\n")
+    (WORK / f"{ident}_gate.f").write_text("\n".join(gate_list) + "\n")
+    config.write_text(EQY_SCRIPT.format(gold=(WORK / f"{ident}_gold.f").resolve(),
+                                        gate=(WORK / f"{ident}_gate.f").resolve(), top=top))
     try:
         result = subprocess.run(["eqy", "-f", str(config), "-d", str(WORK / f"{ident}_eqy")],
                                 capture_output=True, text=True, timeout=timeout,

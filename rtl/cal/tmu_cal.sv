@@ -446,4 +446,8 @@ module tmu_cal
   `TMU_COVER(c_start_in_clear, clearing && start_i && (clear_word_q != '0), clk_i, rst_ni)
   `TMU_COVER(c_stop_collect, stop_i && (state_q == CAL_COLLECT), clk_i, rst_ni)
 
+  `TMU_COVER(c_done, pass_end, clk_i, rst_ni)
+  `TMU_COVER(c_swap, swap_fire, clk_i, rst_ni)
+  `TMU_COVER(c_swap_command, swap_i && standby_valid, clk_i, rst_ni)
+
 endmodule

@@ -83,4 +83,6 @@ module tmu_job_queue
   `TMU_COVER(c_push_and_pop, push_valid_i && pop_i, clk_i, rst_ni)
   `TMU_COVER(c_flush_and_push, flush_i && push_valid_i && head_valid_o, clk_i, rst_ni)
 
+  `TMU_COVER(c_flush_queued, flush_i && head_valid_o, clk_i, rst_ni)
+
 endmodule

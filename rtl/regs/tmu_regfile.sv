@@ -345,7 +345,9 @@ module tmu_regfile
     end
   end
 
-  assign pready_o  = pready_q;
+  // Gated by the reset itself, so no transfer completes while the reset is
+  // asserted and before the flop has cleared.
+  assign pready_o  = pready_q && rst_ni;
   assign pslverr_o = apb_error;
   assign prdata_o  = read_data;
 
@@ -626,5 +628,10 @@ module tmu_regfile
   `TMU_COVER(c_push_refused_full, push_refused && queue_full_i, clk_i, rst_ni)
   `TMU_COVER(c_irq_clear_and_set, reg_write[IDX_IRQ_STATUS] && (irq_event != '0), clk_i, rst_ni)
   `TMU_COVER(c_err_clear_and_new, reg_write[IDX_ERR_INFO] && err_new_valid, clk_i, rst_ni)
+
+  `TMU_COVER(c_apb_bad_desc, apb_error && (apb_code == ERR_BAD_DESC), clk_i, rst_ni)
+  `TMU_COVER(c_apb_bad_addr, apb_error && (apb_code == ERR_BAD_ADDR), clk_i, rst_ni)
+  `TMU_COVER(c_missed_idle, missed_trig_i && !seq_busy_i, clk_i, rst_ni)
+  `TMU_COVER(c_missed_busy, missed_trig_i && seq_busy_i, clk_i, rst_ni)
 
 endmodule

@@ -540,4 +540,9 @@ module tmu_assembler
   `TMU_COVER(c_bad_ratio, s5_valid_q && s5_ratio && s5_bad_ratio, clk_i, rst_ni)
   `TMU_COVER(c_credit_stall, head_valid && !issue, clk_i, rst_ni)
 
+  `TMU_COVER(c_negative_interval, s4_valid_q && !s4_meta_q.end_of_job && !s4_ratio && interval_high[INTERVAL_W-1], clk_i, rst_ni)
+  `TMU_COVER(c_late_capture, s3_lookup_q && |(s3_used_q & {(|s3_fine_q[2][FINE_W-1:FRAC_W]), (|s3_fine_q[1][FINE_W-1:FRAC_W]), (|s3_fine_q[0][FINE_W-1:FRAC_W])}), clk_i, rst_ni)
+  `TMU_COVER(c_range_count, s4_valid_q && !s4_meta_q.end_of_job && s4_count_range, clk_i, rst_ni)
+  `TMU_COVER(c_range_span, s2_lookup_q && |(s2_used & s2_saturated), clk_i, rst_ni)
+
 endmodule

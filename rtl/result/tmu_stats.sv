@@ -738,4 +738,7 @@ module tmu_stats
   `TMU_COVER(c_queue_stall, result_valid_i && !rq_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_burst, accept && a_valid_q && b_good_q && c_good_q, clk_i, rst_ni)
 
+  `TMU_COVER(c_hist_bin_first, c_good_q && (c_bin_q == '0), clk_i, rst_ni)
+  `TMU_COVER(c_hist_bin_last, c_good_q && (c_bin_q == '1), clk_i, rst_ni)
+
 endmodule

@@ -47,6 +47,7 @@ module tmu_stream_out
   logic                  fifo_in_ready;
   logic                  push;
   logic    [ENTRY_W-1:0] fifo_out;
+  logic                fifo_out_valid;
 
   // ==========================================================================
   // Record arbitration
@@ -100,16 +101,19 @@ module tmu_stream_out
     .in_valid_i (push),
     .in_data_i  ({sel_last, sel_data}),
     .in_ready_o (fifo_in_ready),
-    .out_valid_o(tvalid_o),
+    .out_valid_o(fifo_out_valid),
     .out_data_o (fifo_out),
-    .out_ready_i(tready_i),
+    .out_ready_i(tready_i && rst_ni),
     // The level is not used, so the pin is left open.
     // verilator lint_off PINCONNECTEMPTY
     .level_o    ()
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign tdata_o = fifo_out[BEAT_W-1:0];
+  // Gated by the reset itself, so TVALID is low from the instant a reset is
+  // asserted and not only from the next clock edge.
+  assign tvalid_o = fifo_out_valid && rst_ni;
+  assign tdata_o  = fifo_out[BEAT_W-1:0];
   assign tlast_o = fifo_out[BEAT_W];
 
   // ==========================================================================

@@ -939,4 +939,16 @@ module tmu_edge_seq
   `TMU_ASSERT_INIT(a_dec_lat, DEC_LAT >= 2)
   `TMU_ASSERT_INIT(a_coarse_w, COARSE_W <= STAMP_W)
 
+  `TMU_COVER(c_done_rise, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_RISE), clk_i, rst_ni)
+  `TMU_COVER(c_done_fall, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_FALL), clk_i, rst_ni)
+  `TMU_COVER(c_done_prop, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_PROP), clk_i, rst_ni)
+  `TMU_COVER(c_done_width, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_WIDTH), clk_i, rst_ni)
+  `TMU_COVER(c_done_period, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_PERIOD), clk_i, rst_ni)
+  `TMU_COVER(c_done_duty, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_DUTY), clk_i, rst_ni)
+  `TMU_COVER(c_done_freq, end_emit && (end_code_q == ERR_NONE) && (job_q.mode == MODE_FREQ), clk_i, rst_ni)
+  `TMU_COVER(c_ordinal_start, capture[0] && (ordinal[0] > ORD_W'(1)), clk_i, rst_ni)
+  `TMU_COVER(c_ordinal_stop, capture[1] && (ordinal[1] > ORD_W'(1)), clk_i, rst_ni)
+  `TMU_COVER(c_end_done, end_emit && (end_code_q == ERR_NONE), clk_i, rst_ni)
+  `TMU_COVER(c_end_aborted, end_emit && (end_code_q == ERR_ABORTED), clk_i, rst_ni)
+
 endmodule

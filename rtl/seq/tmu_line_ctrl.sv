@@ -217,4 +217,6 @@ module tmu_line_ctrl
   `TMU_ASSERT(a_ordinal_nonzero, arm_i |-> (ordinal_i != '0), clk_i, rst_ni)
   `TMU_ASSERT_INIT(a_settle_cycles, SETTLE_CYCLES >= 2)
 
+  `TMU_COVER(c_guard_settle, settling && rise_counted && !(arm_i ? same_source_i : allow_q), clk_i, rst_ni)
+
 endmodule

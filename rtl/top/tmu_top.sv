@@ -374,4 +374,6 @@ module tmu_top
               && $stable(tlast_o), clk_i, rst_n)
   `TMU_ASSERT(a_no_pready_in_reset, !rst_n |-> !pready_o, clk_i, 1'b1)
 
+  `TMU_COVER(c_reset_with_records, !rst_n && $past(rst_n) && $past(tvalid_o), clk_ps_i, rst_ps_n)
+
 endmodule
