@@ -84,6 +84,9 @@ def main():
         TABLE.write_text("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the tree, never to the product.\n" + HEADER)
     existing = [line for line in TABLE.read_text().splitlines()
                 if line.strip() and not line.startswith(("#", "id\t"))]
+    removed = pathlib.Path("dv/mutants/removed.tsv")
+    if removed.exists():
+        existing += [line for line in removed.read_text().splitlines()[1:] if line.strip()]
     numbers = [int(line.split("\t")[0][1:]) for line in existing]
     next_id = max(numbers, default=0) + 1
     with TABLE.open("a") as table:
