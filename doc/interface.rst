@@ -65,7 +65,8 @@ the first ``clk_i`` edge after the phase-shifted reset synchronizer releases
 an edge whose main-domain rise is seen in a cycle from A-4 to R+8 carries a
 coarse error and is left out of the statistics. Either bound can move one
 cycle later through synchronizer resolution. A rise seen within 10 cycles
-after the main domain leaves reset carries the same error. The job
+after the cycle in which PREADY first rises after a main reset carries the
+same error. The job
 continues. The phase-shifted counter is reloaded from the main counter when its
 domain leaves reset, and when the main domain leaves reset.
 
@@ -582,7 +583,7 @@ measurement:
   another source does not settle, because a stale level can only delay its
   release. A rise in its arm cycle gives a guard error, and it is not counted
   as an ordinal edge.
-- A stop captured in cycle c1 is discarded in cycle c1+LEAD+1 when line 0 has
+- A stop whose capture is seen in cycle c1 is discarded in cycle c1+LEAD+1 when line 0 has
   not captured in cycles c1 to c1+LEAD, also when line 0 captures in that
   cycle. Line 1 arms again in the same cycle.
 - Line 0 is armed for the next repetition only after every line of the
@@ -741,7 +742,10 @@ In modes 5 and 6 the high time is the femtosecond interval from line 0 to line
 1 and the period the one from line 0 to line 2. The duty cycle is
 ``round(2^16 · high / period)`` and the frequency
 ``round(10^15 · 2^16 / period)``. Every rounding in this section is to the
-nearest integer with ties away from zero.
+nearest integer with ties away from zero. For a measurement with a guard or
+coarse error, N follows from the stamps as in section 8 and can differ from the
+clock count of the captured words, for example when the gate opened on a high
+level.
 
 The following cases give a range error. I is taken modulo 2^42, and only a
 count that already gives a range error can wrap.

@@ -14,11 +14,13 @@ and writes every accepted stream beat to an output file, together with every
 capture or synchronizer sample that it resolved at random inside the capture
 window. The model reads the same case and those resolutions and predicts every
 record bit for bit. The checker passes a run only when the output holds no
-testbench error, reaches its end, and carries exactly the predicted record
-sequence.
+testbench error, reaches its end, carries exactly the predicted record
+sequence and completes every APB read in the predicted cycle.
 
 Expected values never come from the design. APB read expectations in the cases
-are computed by the model when the cases are generated.
+are computed by the model when the cases are generated. The figures of the
+full-size targets are measured against the line truth of the testbench model
+(the tap delays), not against values that the design reports.
 
 2. Reference Model
 ==================
@@ -36,16 +38,17 @@ The model is split into the modules in the following table.
    * - ``dv/model/tmu_case.py``
      - case and output file readers
    * - ``dv/model/tmu_macro.py``
-     - pin levels, gated lines, captured words, synchronizer samples,
-       oscillator phases and calibration histograms
+     - pin levels, gated lines, captured words, synchronizer samples in both
+       domains, oscillator phases and calibration histograms
    * - ``dv/model/tmu_model.py``
-     - registers, queue, job life, per-line edge sequence, table swap and
-       calibration, run cycle by cycle with idle stretches skipped
+     - registers, queue, job life, per-line edge sequence, coarse stamps,
+       table swap and calibration, run cycle by cycle with idle stretches
+       skipped
    * - ``dv/model/tmu_records.py``
      - fine tables, interval and ratio rounding with fractions, statistics,
        histogram and record packing
    * - ``dv/model/check.py``
-     - comparison of a run with the prediction
+     - comparison of a run with the prediction, target figures
    * - ``dv/model/gen_cases.py``
      - tap profile and case generator
 
@@ -57,9 +60,29 @@ level after invert, zero before the release of the clear and zero again after
 it closes. Tap i reads the input as it was the sum of delays 0 to i earlier,
 and a tap listed as randomly resolved takes the recorded value. The capture is
 the first word after the release with any tap set, and its cycle K is the
-capture clock. The coarse count of a measurement is the difference of the
-capture clocks of stop and start, which is the value the arbiter must
-reconstruct. The fine time is the active table's center of the ones count.
+capture clock. The fine time is the active table's center of the ones count.
+
+For a measurement without a guard or coarse error the coarse count is the
+difference of the capture clocks of stop and start. This is the true count,
+which the arbiter must reconstruct. The model also applies the stamp, pairing
+and slip rules of section 8 of the specification to the synchronizer samples
+and reports a warning when they give another count. A measurement with a
+guard or coarse error takes its count from those rules instead, because its
+level rise need not belong to the captured edge (a gate that opens on a high
+level captures the opening, while the stamp holds the earlier rise). An edge
+with a coarse error has a slip of zero.
+
+A measurement carries a coarse error when a line's main-domain rise is seen in
+a cycle from A-4 to R+8 of a phase-shifted reset (A is the cycle after the
+assertion, R the third cycle after the release), or within 10 cycles after
+PREADY first rises after a main reset. The range rules of section 9.1 are
+applied as written: the interval is taken modulo 2^42, a femtosecond value
+that does not fit 48 bits is reported as zero, and in modes 5 and 6 the high
+time and the period keep their values when the ratio is out of range.
+
+Each table is marked as linear or as written by a pass. CAL_SWAP is ignored
+when the standby table is linear or an exchange is already pending, as
+section 7.3 of the specification requires.
 
 2.3 Timing Choices
 ------------------
@@ -75,16 +98,25 @@ with an error when a case has a warning that it does not declare as intended.
 
    * - Step
      - Model value
-   * - PUSH access to the job leaving the queue
+   * - CMD access phase to the job leaving the queue
      - 2 clocks
    * - word of a capture to the capture being seen
      - 1 clock
-   * - phase-shifted reset release to the end of its coarse-error window
-     - 12 clocks
    * - end of a job to the next job leaving the queue
      - 2 clocks
+   * - end of a job to the lines returning to calibration
+     - 8 clocks
    * - end of collection to a finished calibration
      - 300 clocks, 800 with CAL_REPORT
+
+The model does not model the statistics banks, the assembler slots or the
+stream timing. A job that waits for a free bank, and a repetition that waits
+for a slot, start at a cycle that the model cannot know. Cases therefore give
+every job that may wait a quiet stretch on its channels before its first edge,
+and a case that stalls a reporting job declares the tolerance of section 2.5.
+APB timing follows the specification exactly: an access phase completes in
+the cycle it starts, except after a main reset, where PREADY first rises in the
+third cycle after the release of ``rst_ni``.
 
 2.4 Calibration Prediction
 --------------------------
@@ -96,6 +128,39 @@ any 2^H consecutive words does not depend on the cycle in which collection
 starts. Calibrations that are paused by a job are checked by invariants
 instead: 2^H hits in total, centers that follow from the reported hits by the
 formula of the specification, and centers that never decrease.
+
+2.5 Checker Options
+-------------------
+
+A case can ask the checker for extra rules through comment lines that start
+with ``#!``. The testbench ignores them. The options are listed in the
+following table.
+
+.. list-table:: Checker options
+   :header-rows: 1
+
+   * - Option
+     - Rule
+   * - ``stall-guard``
+     - a guard-flagged measurement record is accepted in place of the
+       predicted one for a repetition that may have been armed after a stall
+   * - ``meta-both``
+     - tap, main synchronizer and phase-shifted synchronizer samples must each
+       resolve to both values over the run
+   * - ``meta-bubble``
+     - at least one word must hold a randomly resolved zero below a randomly
+       resolved one
+
+After a stall for an assembler slot a repetition is armed at a cycle that the
+model cannot know, and its edge may then fall in the guard window, which is a
+legal guard error. With ``stall-guard`` a repetition counts as possibly armed
+after a stall when the model arms it while the stream sink is not always ready
+or within 200 clocks after it became ready again. For such a repetition the
+checker accepts a measurement record with the same type, mode, tag, repetition
+and size whose FLAGS hold guard, whatever its value. The model then runs again
+with those repetitions counted as guard errors, so the summary and histogram
+are recomputed with them left out of the statistics. The tolerance covers
+guard errors only, and it is used only by ``backpressure_long``.
 
 3. Top-Level Testbench
 ======================
@@ -322,11 +387,6 @@ following table.
    * - target, calibrated bin center at 2^23 hits
      - 1.5 ps
 
-The model's own prediction of the full-size runs gives 7.60 ps rms over
-10,000 intervals and a largest bin-center error of 0.021 ps. These figures
-come from the model alone. The full-size runs have not been run against the
-design.
-
 5. Cases
 ========
 
@@ -335,9 +395,10 @@ design.
 
 The cases are generated by ``dv/model/gen_cases.py`` and committed with it.
 All run at COARSE_W 8 and CAL_HITS_LOG2 16 except ``random_linear``, which runs
-at COARSE_W 10. Each takes at most 90,000 clocks. The cases are listed in the
-following table with the specification sections and design-review findings
-that they show.
+at COARSE_W 10. Most take less than 90,000 clocks. The two cases with two
+collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
+``cal_swap_requests``) take about 135,000. The cases are listed in the following table with the specification
+sections and design-review findings that they show.
 
 .. list-table:: Functional cases
    :header-rows: 1
@@ -407,7 +468,7 @@ that they show.
      - period over three cycles, start line held until the stop captures
      - 6.3
    * - ``guard_short_pulse``
-     - pulse ending in the settling window, guard error and its ERR_INFO
+     - pulse ending in the guard window, guard error and its ERR_INFO
      - 6.3, 10
    * - ``queue_full``
      - ninth queued push refused while a job runs, then nine jobs
@@ -466,16 +527,140 @@ that they show.
    * - ``bubble_narrow_tap``
      - clock edge inside a 2.2 ps tap with a 6 ps window
      - 7.1
+   * - ``duty_freq_20mhz``
+     - duty cycle and frequency at 20 MHz and 50 % back to back, pulse
+       width of 6.5 T
+     - 6.3
+   * - ``near_edge_main_ps``
+     - start and stop within 20 ps of main and phase-shifted clock edges with
+       a 40 ps window, both resolutions seen
+     - 8
+   * - ``late_capture``
+     - edges less than one tap-0 width before a clock edge, on the linear and
+       the calibrated table
+     - 4.1, 7.3, review 12
+   * - ``ps_reset_alone``
+     - phase-shifted reset over a stop and between a start and its stop,
+       access in the first cycle after it
+     - 2.2, review 10
+   * - ``main_reset_alone``
+     - main reset while a stop is awaited, access completing as PREADY first
+       rises, a new job afterwards
+     - 2.2
+   * - ``freq_fastest``
+     - frequency at 6 T high and 6 T low with reports off and on
+     - 6.3, review 3
+   * - ``b2b_tready_low``
+     - three jobs back to back with the stream held off for 1,000 clocks
+     - 9.2, review 4
+   * - ``hist_ends``
+     - end bins on both sides at HIST_SHIFT 0 and 20, HIST_SHIFT 47
+     - 9.2
+   * - ``cal_trigger_resume``
+     - trigger-wait job and plain job taking the lines from a collection,
+       invariant checks
+     - 7.3, review 5
+   * - ``cal_continuous``
+     - CAL_CONTINUOUS with records, two calibrations in a row
+     - 7.3
+   * - ``cal_reset_collect``
+     - main reset in mid-collection, fresh calibration
+     - 2.2, 7.3
+   * - ``cal_reset_pass``
+     - main reset in mid-pass, job on the linear table, fresh calibration
+     - 2.2, 7.3
+   * - ``cal_swap_requests``
+     - CAL_SWAP ignored while the standby table is linear, CAL_SWAP during
+       a job after a second calibration pending until the job ends
+     - 7.3, 12
+   * - ``bubble_1ps_tap``
+     - bubble inside a 1 ps tap with a 6 ps window
+     - 7.1
+   * - ``prop_stale_lead0``
+     - armed between a start and its stop, start one word after a stale stop,
+       start in the stop's word, all with LEAD 0
+     - 6.3, review 1
 
 5.2 Full-Size Runs
 ------------------
 
-``gen_cases.py --full --out <folder>`` writes the three full-size runs, which
-are kept out of the functional set. ``full_cal_h23`` calibrates at 2^23 hits
-with records, ``full_rms`` calibrates and then measures 10,000 random
-intervals from 0 to 10 µs (about 27 million clocks), and ``full_coarse_w24``
-measures 2^24 - 1 clocks. ``check.py --metrics`` prints the rms interval error
-and the largest bin-center error of a run against the line truth.
+``gen_cases.py --full --out <folder>`` writes the full-size runs, which are
+kept out of the functional set and run at COARSE_W 24 and CAL_HITS_LOG2 23.
+``gen_cases.py --reps-max`` writes ``reps_max``, one job of 65,535
+repetitions at COARSE_W 8, which takes about 80 s of simulation and as long
+again in the model, so it runs as its own make target. The runs are listed
+in the following table.
+
+.. list-table:: Full-size runs
+   :header-rows: 1
+
+   * - Run
+     - Content
+     - Make target
+   * - ``full_cal_h23``
+     - calibration at 2^23 hits with records and the stream ready
+     - ``target-cal``
+   * - ``full_rms``
+     - calibration, then 10,000 random intervals from 0 to 10 µs at random
+       phases on the calibrated table
+     - ``target-rms``
+   * - ``full_coarse_w24``, ``full_coarse_w24_over``
+     - one interval of 2^24 - 1 clocks and one of 2^24 clocks
+     - ``target-coarse``
+   * - ``full_throughput``
+     - 250 repetitions of a two-channel interval, 50 ns period, stop 19 ns
+       after start, reports on
+     - ``target-throughput``
+   * - ``reps_max``
+     - 65,535 repetitions, reports off
+     - ``test-reps-max``
+
+Each target prints one line with its figure against the requirement and fails
+when the figure misses it or when the records differ from the model. The
+figures are defined as follows.
+
+.. list-table:: Target figures
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Requirement
+   * - ``target-cal``
+     - largest error of a calibrated center against the true center, over
+       every bin with hits below T, and the clocks from the CAL_START access
+       phase to the acceptance of the last calibration beat
+     - 1.5 ps, 2^23 + 1,000 clocks
+   * - ``target-rms``
+     - rms error of the valid intervals against the true edge times
+     - 10 ps over 10,000 intervals
+   * - ``target-coarse``
+     - the 2^24 - 1 clock interval bit-exact with no flag and within half a
+       clock of the truth, range error at 2^24 clocks
+     - exact count, range error
+   * - ``target-throughput``
+     - mean clocks between the headers of consecutive measurement records
+     - 18 clocks (20 M/s) over at least 200 records
+
+The results of the last run are given in the following table.
+
+.. list-table:: Target results
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``target-cal``
+     - largest bin-center error 0.021 ps, last calibration beat accepted
+       8,389,408 clocks after the CAL_START access (2^23 + 800), pass
+   * - ``target-rms``
+     - 7.602 ps rms over 10,000 valid intervals on the calibrated tables,
+       pass
+   * - ``target-coarse``
+     - 2^24 - 1 clocks bit-exact with no flag, 32 ps from the truth on the
+       linear table, 2^24 clocks give a range error, pass
+   * - ``target-throughput``
+     - 18.000 clocks per record (20.00 M/s) over 250 records, pass
+   * - ``test-reps-max``
+     - 65,535 repetitions, summary and histogram as predicted, pass
 
 6. Cover Points
 ===============
@@ -493,18 +678,24 @@ cases that reach them.
    * - ordinal above 1 on start and on stop
      - ``ordinal_2_3``, ``period_ordinal3``, ``dr5_ordinal_after_select``
    * - negative interval, stop discarded after LEAD
-     - ``negative_rise``, ``stale_stop``
+     - ``negative_rise``, ``stale_stop``, ``prop_stale_lead0``
+   * - start captured in the cycle a stale stop is discarded
+     - ``prop_stale_lead0``
+   * - minimum high and low times (6 T) in modes 3, 5 and 6
+     - ``duty_freq_20mhz``, ``freq_fastest``
    * - late capture (fine time at or above T)
-     - ``dr6_period_window``, ``both_near_edge``
-   * - randomly resolved tap and synchronizer samples
-     - ``dr6_period_window``, ``both_near_edge``, ``offset_pos_limit``,
-       ``bubble_narrow_tap``
-   * - guard error in a settling window
-     - ``guard_short_pulse``
+     - ``late_capture``, ``dr6_period_window``, ``both_near_edge``
+   * - randomly resolved tap and synchronizer samples, both values
+     - ``near_edge_main_ps``, ``dr6_period_window``, ``offset_pos_limit``
+   * - bubble in a resolved word
+     - ``bubble_1ps_tap``, ``bubble_narrow_tap``
+   * - guard error in a guard window
+     - ``guard_short_pulse``, ``backpressure_long``
    * - range error by count and by saturated span
-     - ``coarse_full_range``
-   * - coarse error from a phase-shifted reset
-     - ``ps_reset_mid``
+     - ``coarse_full_range``, ``full_coarse_w24_over``
+   * - coarse error from a phase-shifted reset, and a reset between two
+       edges without one
+     - ``ps_reset_mid``, ``ps_reset_alone``
    * - job end codes 0, 1, 2 and 11
      - ``mode2_prop``, ``trigger_missed_timeout``, ``missing_edge``,
        ``abort_waiting``
@@ -516,12 +707,23 @@ cases that reach them.
      - ``abort_flush``
    * - assembler slots exhausted by backpressure
      - ``backpressure_long``
-   * - histogram bins 0 and 63 reached
-     - ``hist_saturate``
+   * - job waiting for a statistics bank
+     - ``b2b_tready_low``
+   * - histogram bins 0 and 63 reached, HIST_SHIFT 0 and 47
+     - ``hist_saturate``, ``hist_ends``
    * - calibration finished, paused, swapped at a job boundary, CAL_SWAP
-     - ``cal_report``, ``cal_pause``, ``cal_swap_midjob``
-   * - main reset with records outstanding
-     - ``main_reset_mid``
+     - ``cal_report``, ``cal_pause``, ``cal_swap_midjob``,
+       ``cal_swap_requests``
+   * - collection paused by a trigger-wait job, continuous recalibration
+     - ``cal_trigger_resume``, ``cal_continuous``
+   * - main reset with records outstanding, in mid-measurement, in
+       mid-collection and in mid-pass
+     - ``main_reset_mid``, ``main_reset_alone``, ``cal_reset_collect``,
+       ``cal_reset_pass``
+   * - access in the first cycle after each reset
+     - ``main_reset_alone``, ``ps_reset_alone``
+   * - largest repetition count
+     - ``reps_max``
 
 A code error (non-monotone word or overrun) cannot be produced at the top level
 by the line model without a metastable pattern that the testbench draws at
@@ -535,6 +737,16 @@ without writing by ``python3 dv/model/gen_cases.py --check``. One run is
 checked by ``python3 dv/model/check.py <case> <out>``, which exits with zero on
 a pass. On a failure it prints the first record that differs, with the
 stimulus that produced it and the expected and seen values field by field.
-The option ``--warnings`` prints the model's timing warnings for the run.
-Cases that are expected to fail are listed in ``dv/tests/known_issues.txt``
-with a reason.
+The option ``--warnings`` prints the model's timing warnings for the run,
+``--metrics`` its accuracy against the line truth, and ``--target <name>`` the
+figure of a full-size target. Cases that are expected to fail are listed in
+``dv/tests/known_issues.txt`` with a reason.
+
+The full-size runs are make targets in ``dv/tests/targets.mk``, which the top
+Makefile includes. ``make targets`` runs ``target-cal``, ``target-rms``,
+``target-coarse`` and ``target-throughput``, which can run in parallel
+(``make -j 4 targets``). They share one simulator, built once into
+``$(BUILD)/targets`` by ``run_cases.py --build-only`` and used through
+``--no-build``. ``dv/tests/run_target.sh`` generates a run's case, runs it
+through ``run_cases.py`` and prints the ``TARGET`` line. ``make test-reps-max``
+builds its own simulator into ``$(BUILD)/reps_max``.

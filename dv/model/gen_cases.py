@@ -933,20 +933,31 @@ def case_prop_stale_lead0(b):
     b.end = 1100 + 200 + 300
 
 
-def case_cal_swap_idle(b):
+def case_cal_swap_requests(b):
     b.write(150, tm.REG_CMD, tm.CMD_CAL_START)
     done = 150 + (1 << b.build[1]) + 1000
     b.read(done, tm.REG_STATUS, 0xF80)
-    at = done + 20
-    for index in range(3):
-        b.push(at, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xC9 + index)
-        slot_pairs(b, at + 80, 4, 50, b.rng.uniform(1e6, 30e6, 4), b.rng.uniform(0, 1, 4))
-        at += 80 + 200 + 100
-        if index < 2:
-            b.write(at, tm.REG_CMD, tm.CMD_CAL_SWAP)
-            b.read(at + 20, tm.REG_STATUS, 0xF80)
-            at += 40
-    b.end = at + 300
+    # The standby table is still linear, so this request has no effect
+    b.write(done + 10, tm.REG_CMD, tm.CMD_CAL_SWAP)
+    b.read(done + 30, tm.REG_STATUS, 0xF80)
+    b.push(done + 40, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xC9)
+    slot_pairs(b, done + 120, 4, 50, b.rng.uniform(1e6, 30e6, 4), b.rng.uniform(0, 1, 4))
+
+    # A second calibration makes both tables calibrated, and a request
+    # during a job then waits for the job's end
+    start = done + 450
+    b.write(start, tm.REG_CMD, tm.CMD_CAL_START)
+    done = start + (1 << b.build[1]) + 1000
+    b.read(done, tm.REG_STATUS, 0xF80)
+    b.push(done + 20, mode=2, start=START_CH, stop=STOP_CH, reps=6, tag=0xCA)
+    slot_pairs(b, done + 100, 6, 50, b.rng.uniform(1e6, 30e6, 6), b.rng.uniform(0, 1, 6))
+    b.write(done + 150, tm.REG_CMD, tm.CMD_CAL_SWAP)
+    b.read(done + 170, tm.REG_STATUS, 0xF81)
+    b.write(done + 180, tm.REG_CMD, tm.CMD_CAL_SWAP)
+    b.read(done + 500, tm.REG_STATUS, 0xF81)
+    b.push(done + 520, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xCB)
+    slot_pairs(b, done + 600, 4, 50, b.rng.uniform(1e6, 30e6, 4), b.rng.uniform(0, 1, 4))
+    b.end = done + 600 + 200 + 300
 
 
 def case_list(profiles):
@@ -1009,7 +1020,8 @@ def case_list(profiles):
         ("cal_reset_pass", "main reset in mid-pass, fresh calibration", case_cal_reset_pass),
         ("bubble_1ps_tap", "bubble inside a 1 ps tap", lambda b: case_bubble_1ps_tap(b, profiles)),
         ("prop_stale_lead0", "stale stops with LEAD 0", case_prop_stale_lead0),
-        ("cal_swap_idle", "CAL_SWAP between jobs, each job on the expected table", case_cal_swap_idle),
+        ("cal_swap_requests", "CAL_SWAP with a linear and with a calibrated standby table",
+         case_cal_swap_requests),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

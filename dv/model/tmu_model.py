@@ -502,7 +502,13 @@ class Model:
         if bits & CMD_CAL_STOP:
             self.cal = Calibration()
         if bits & CMD_CAL_SWAP:
-            self.swap_request = True
+            # Only a standby table written by a pass since the last main reset
+            # can be exchanged, and a pending exchange is not doubled.
+            pending = self.swap_request or self.cal.state == "finished"
+            if self.cal.state == "pass":
+                self.warn(cycle, "CAL_SWAP while a pass writes the standby table")
+            if not pending and self.standby.kind == "cal":
+                self.swap_request = True
 
     def staged_job(self, cycle):
         """The staged descriptor as a job, or None when the push is refused."""

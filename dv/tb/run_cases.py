@@ -104,7 +104,7 @@ def first_match(path, pattern):
     return ""
 
 
-def run_case(case, binary, run_dir, seed, checker, cov_dir):
+def run_case(case, binary, run_dir, seed, checker, cov_dir, timeout=CASE_TIMEOUT_S):
     """Returns an empty string on a pass, otherwise the reason for the failure."""
     name = case.stem
     out = run_dir / f"{name}.out"
@@ -120,9 +120,9 @@ def run_case(case, binary, run_dir, seed, checker, cov_dir):
     with open(log, "w") as handle:
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=CASE_TIMEOUT_S)
+                                    timeout=timeout)
         except subprocess.TimeoutExpired:
-            return f"timeout after {CASE_TIMEOUT_S} s"
+            return f"timeout after {timeout} s"
 
     # Assertion failures and $error stop the simulator with a non-zero code
     if result.returncode != 0:
@@ -143,9 +143,9 @@ def run_case(case, binary, run_dir, seed, checker, cov_dir):
         return f"missing checker {checker}"
     try:
         check = subprocess.run([sys.executable, str(checker), str(case), str(out)], cwd=ROOT,
-                               capture_output=True, text=True, timeout=CASE_TIMEOUT_S)
+                               capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return f"checker timeout after {CASE_TIMEOUT_S} s"
+        return f"checker timeout after {timeout} s"
     (run_dir / f"{name}.check").write_text(check.stdout + check.stderr)
     if check.returncode != 0:
         lines = [line for line in (check.stdout + check.stderr).splitlines() if line.strip()]
@@ -169,6 +169,8 @@ def main():
     parser.add_argument("--no-build", action="store_true",
                         help="run on the simulators already built in the build folder")
     parser.add_argument("--build-only", action="store_true", help="build the simulators, run nothing")
+    parser.add_argument("--timeout", type=int, default=CASE_TIMEOUT_S,
+                        help="seconds allowed for one simulation and for its check")
     parser.add_argument("--known", default=str(KNOWN_ISSUES.relative_to(ROOT)),
                         help="known issues, one '<case>  <reason>' a line")
     parser.add_argument("--checker", default=str(CHECKER.relative_to(ROOT)),
@@ -237,7 +239,7 @@ def main():
             run_dir.mkdir(exist_ok=True)
             for case in groups[pair]:
                 runs[case.stem] = pool.submit(run_case, case, binary, run_dir, args.seed,
-                                             checker, cov_dir)
+                                             checker, cov_dir, args.timeout)
         for name, future in runs.items():
             try:
                 reason = future.result()
