@@ -29,6 +29,8 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/tests/targets.mk
+-include dv/coverage/coverage.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)

@@ -119,7 +119,17 @@ def check_runs(runs, report):
                 print(f"      {line.strip()}")
 
 
-def collect_dat_files(dat_dir, unit_tests, case_dir, report):
+def read_known(path):
+    known = set()
+    if path is not None and path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                known.add(words[0])
+    return known
+
+
+def collect_dat_files(dat_dir, unit_tests, case_dir, known, report):
     unit_dats = sorted((dat_dir / "unit").glob("*.dat"))
     top_dats = sorted((dat_dir / "top").glob("*.dat"))
     unit_names = [path.stem for path in unit_dats]
@@ -132,7 +142,11 @@ def collect_dat_files(dat_dir, unit_tests, case_dir, report):
             report.fail(f"no cases found in {case_dir}")
         top_names = {path.stem for path in top_dats}
         for case in cases:
-            if case not in top_names:
+            if case in top_names:
+                continue
+            if case in known:
+                print(f"NOTE  no coverage data from case {case}, a listed known issue")
+            else:
                 report.fail(f"no coverage data from case {case}")
     print(f"coverage files: {len(unit_dats)} unit, {len(top_dats)} top level")
     return unit_dats + top_dats
@@ -219,6 +233,9 @@ class FileCoverage:
         return {k: c for k, c in self.branches.items() if k[0] not in self.excluded_lines}
 
 
+DECISION_ARMS = ("case", "if", "elsif", "else")
+
+
 def build_files(points, modules):
     files = {}
     users = {}
@@ -242,9 +259,11 @@ def build_files(points, modules):
                 cover.add_line(number, point["count"])
         elif kind == "line":
             cover.add_line(point["line"], point["count"])
-        if kind == "branch":
-            # Columns move between parameter specializations, so a branch is
-            # known by its line and kind only
+        # Verilator files case items and the arms of an if chain as line
+        # points, which are decisions as much as its branch points are.
+        # Columns move between parameter specializations, so a branch is known
+        # by its line and kind only.
+        if kind == "branch" or point.get("o", "") in DECISION_ARMS:
             key = (point["line"], point.get("o", ""))
             cover.add_branch(key, point["count"])
     return files, users
@@ -511,6 +530,8 @@ def main():
                         help="LABEL:RC:LOG of a test run that produced coverage")
     parser.add_argument("--unit-tests", default="", help="unit test targets, each needs data")
     parser.add_argument("--cases", default=None, help="case folder, each case needs data")
+    parser.add_argument("--known", default=None,
+                        help="known issues, a case listed there may leave no data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-map", required=True)
     parser.add_argument("--plan", required=True)
@@ -533,7 +554,8 @@ def main():
     out_dir = (ROOT / args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
     case_dir = (ROOT / args.cases).resolve() if args.cases else None
-    dat_files = collect_dat_files(dat_dir, args.unit_tests.split(), case_dir, report)
+    known = read_known((ROOT / args.known).resolve() if args.known else None)
+    dat_files = collect_dat_files(dat_dir, args.unit_tests.split(), case_dir, known, report)
     if not dat_files:
         report.fail("no coverage files to merge")
         print("coverage: FAIL")
