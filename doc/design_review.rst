@@ -205,3 +205,35 @@ for the plan.
        rising step per clock at the oscillator's phase (specification section
        4.1). The testbench's macro model follows that contract.
      - ``cal_report``, ``test-cal``
+
+4. Faults Found in Verification
+===============================
+
+The following faults were found by the proofs after the units were written
+and were fixed in the RTL. They are listed because each shows a rule of the
+plan that the first implementation missed.
+
+.. list-table:: Faults found by proofs
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A CAL_SWAP in the cycle the cumulative pass starts set the exchange
+       pending during the pass, so a half-written table could become active.
+     - serious
+     - Such a request is dropped. The end of the pass makes the exchange
+       pending, so the outcome is one exchange.
+     - ``formal-cal``
+   * - 2
+     - Modes 0 to 2, second repetition or first repetition of a later job. In
+       the arm cycle the stop line read the previous repetition's start
+       capture as permission and was released before the start line.
+     - serious
+     - The permission ignores the previous repetition's capture in the arm
+       cycle.
+     - ``formal-edge-seq-order``, ``test-edge-seq-order``

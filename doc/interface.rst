@@ -541,7 +541,10 @@ MISSED_TRIG, records a missed-trigger error and sets IRQ MISSED.
 A repetition is armed only when the sequencer holds one of the 4 assembler
 slots. The next repetition is armed in the cycle after the last capture of the
 previous one. After the last repetition, or when the job ends early, an end
-token follows the job's last measurement through the result path. When the end
+token follows the job's last measurement through the result path. A job that
+ends in cycle E sends its end token from the sequencer by cycle E+9 when it
+holds an assembler slot, or else in the first later cycle in which it holds
+one. When the end
 token has left the sequencer the lines return to calibration. The oscillator
 is then selected, the gates open, and the first hit follows a settling time of
 4 clocks.
@@ -596,7 +599,9 @@ missing-edge error naming the lowest line not yet captured, or with a
 missing-trigger error. A capture in the cycle of expiry completes the
 repetition, and a trigger in that cycle arms the job. An abort in the cycle of
 expiry takes precedence. Stalls for an assembler slot are not counted in the
-timeout.
+timeout. A job that leaves the queue in cycle p therefore ends by cycle
+p+4+REPS·(TIMEOUT+1), or by cycle p+TIMEOUT+1+REPS·(TIMEOUT+1) with TRIG_WAIT,
+plus the cycles in which an arm waits for an assembler slot.
 
 The following minimum times follow from these rules, with the 2-stage
 synchronizer and the settling time. They hold with margin for the capture

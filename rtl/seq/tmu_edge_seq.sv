@@ -297,7 +297,9 @@ module tmu_edge_seq
   assign line_arm[2] = !end_now && ratio && capture[1];
 
   assign line_permit[0] = 1'b1;
-  assign line_permit[1] = !together || line_open[0] || captured_cur[0];
+  // In the arm cycle the current slot is still the previous repetition's,
+  // whose start was captured, so that bit must not release the stop line.
+  assign line_permit[1] = !together || line_open[0] || (captured_cur[0] && !rep_arm);
   assign line_permit[2] = 1'b1;
 
   // Queue head
