@@ -22,6 +22,12 @@ RE_RULE = re.compile(r"^-+$")
 RE_VALUES = re.compile(r"^\s*((?:-?(?:\d+\.?\d*|inf)\s+)+)(.*)$")
 RE_PIN = re.compile(r"^[\^v] (\S+) \((\S+)\)$")
 RE_SLACK = re.compile(r"^(-?\d+\.?\d*)\s+slack \((MET|VIOLATED)\)$")
+RE_STEP = re.compile(
+    r"^(?:clock \S+ \((?:rise|fall) edge\)|clock network delay \((?:ideal|propagated)\)"
+    r"|clock source latency|clock uncertainty|clock reconvergence pessimism"
+    r"|library (?:setup|hold) time|data (?:required|arrival) time|[\^v] (?:input|output) external delay"
+    r"|(?:input|output) external delay|max_delay|min_delay|time borrowed from endpoint"
+    r"|time given to startpoint)$")
 RE_TITLE = re.compile(r"^==== (.+)$")
 RE_GROUP_SLACK = re.compile(r"^(\S+)\s+(-?\d+\.?\d*|INF)$")
 RE_CELLS = re.compile(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells$")
@@ -99,6 +105,8 @@ def parse_paths(lines, where):
             in_arrival = False
             continue
         pin = RE_PIN.match(description)
+        if not pin and not RE_STEP.match(description):
+            raise ParseError(f"{where}:{number}: unknown step: {description}")
         if pin and in_arrival:
             instance = instance_of(pin.group(1), pin.group(2))
             if not path["instances"] or path["instances"][-1] != instance:

@@ -24,7 +24,6 @@ export SDC_FILE             = $(TMU_ROOT)/syn/tmu.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
-export ABC_CLOCK_PERIOD_IN_PS = 2777.78
 
 # ----------------------------------------------------------------------------
 # Macros
