@@ -46,7 +46,8 @@ in the following table.
      - Free-running counters in both domains, aligned at reset, and a stamp
        per edge. Line 0 re-arms only after every line of the repetition has
        captured.
-     - ``duty_freq_b2b``, ``mode5_duty``, ``mode6_freq``, ``test-coarse``
+     - ``duty_freq_20mhz``, ``duty_freq_b2b``, ``mode5_duty``, ``mode6_freq``,
+       ``test-coarse``
    * - 3
      - Frequency with per-measurement reports off. The iterative divider
        needs more clocks than a measurement, its holding slot overflows and a
@@ -55,15 +56,15 @@ in the following table.
      - A repetition is armed only with one of 4 assembler slots, returned
        when the result pipeline takes the token. Downstream units use
        valid/ready.
-     - ``test-assembler`` (credit stall of 400 clocks), ``reports_on_off``,
-       ``backpressure_long``
+     - ``test-assembler`` (credit stall of 400 clocks), ``freq_fastest``,
+       ``reports_on_off``, ``backpressure_long``
    * - 4
      - Jobs A, B and C with TREADY low. B's totals cannot drain, and C's first
        result is added to them or dropped.
      - serious
      - Two statistics banks. A job starts only when a bank is free.
-     - ``test-stats`` (three jobs behind a 1,500-clock stall),
-       ``backpressure_long``
+     - ``b2b_tready_low``, ``backpressure_long``, ``test-stats`` (three jobs
+       behind a 1,500-clock stall)
    * - 5
      - Trigger-wait job with ordinal 2. For the synchronizer latency after the
        select change the level still shows the oscillator, a phantom rise is
@@ -80,7 +81,8 @@ in the following table.
      - serious
      - A chained line of the same source settles for 4 cycles, and every
        rise before its release that is not counted gives a guard error.
-     - ``dr6_period_window``, ``test-edge-seq``, ``formal-line-ctrl``
+     - ``dr6_period_window``, ``near_edge_main_ps``, ``test-edge-seq``,
+       ``formal-line-ctrl``
    * - 7
      - An offset of +400 ps between the level path and tap 0. An edge with
        f = 2,450 ps gets a slip of -1 although it did not slip, a one-clock
@@ -114,7 +116,8 @@ in the following table.
      - Pairs are held for 6 cycles so that the synchronized reset flag covers
        the last stamp. Edges near a reset of either domain carry a coarse
        error, and the counters are realigned when a domain leaves reset.
-     - ``ps_reset_mid``, ``main_reset_mid``, ``test-coarse``
+     - ``ps_reset_mid``, ``ps_reset_alone``, ``main_reset_mid``,
+       ``main_reset_alone``, ``test-coarse``
    * - 11
      - With re-arm taking up to 8 clocks, a 50 ns waveform at 50% duty needs
        22 to 24 clocks per measurement.
@@ -129,7 +132,7 @@ in the following table.
      - serious
      - Bins above the highest hit bin get 2^16 plus center(0). Table entries
        are 18 bits and intervals 42 bits.
-     - ``cal_report``, ``test-cal``
+     - ``cal_report``, ``late_capture``, ``test-cal``
    * - 13
      - The RMS target depends on an unstated tap profile. Six taps at +4.7 LSB
        already exceed 10 ps.
@@ -194,8 +197,9 @@ for the plan.
      - A chained line watches its rises from its arm cycle. A line of another
        source does not settle at all, and any rise before its release that is
        not counted gives a guard error. The 18 ns pulse is now measured.
-     - ``guard_short_pulse``, ``test-edge-seq`` (``min_high_6T_mode3``,
-       ``settle_guard_other_channel``)
+     - ``guard_short_pulse``, ``duty_freq_20mhz`` (a pulse of 6.5 T),
+       ``test-edge-seq`` (``min_high_6T_mode3``, ``settle_guard_other_channel``,
+       ``chained_arm_cycle_rise_guard``)
    * - 4
      - A free-running oscillator of 50% duty fills the whole line with about
        one period, so every word counts near 128 and the calibration is
