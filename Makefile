@@ -20,7 +20,7 @@ VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 all: lint elab test
 
 # Everything CI runs on a landing
-ci: lint elab test formal mutants
+ci: lint elab formal coverage test mutants
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments

@@ -187,8 +187,8 @@ for the plan.
      - A stop captured first is discarded, and its line armed again, when no
        start is captured within LEAD clocks of the descriptor. Negative
        intervals within LEAD stay measurable.
-     - ``stale_stop``, ``negative_rise``, ``test-edge-seq``
-       (``stale_stop_discarded``)
+     - ``stale_stop``, ``prop_stale_lead0``, ``negative_rise``,
+       ``test-edge-seq`` (``stale_stop_discarded``)
    * - 3
      - Pulse width of 18 ns every 100 ns. The end of the pulse falls in the
        settling window of the stop line and is ignored, so the next pulse's

@@ -21,13 +21,22 @@ module tb_macro
   // Control history, one entry per cycle, indexed by cycle modulo the depth
   localparam int unsigned HIST_DEPTH = 64;
 
-  logic [CHAN_W-1:0] hist_sel       [NUM_LINES][HIST_DEPTH];
-  logic              hist_invert    [NUM_LINES][HIST_DEPTH];
-  logic              hist_osc       [NUM_LINES][HIST_DEPTH];
-  logic              hist_clear     [NUM_LINES][HIST_DEPTH];
+  logic        [CHAN_W-1:0] hist_sel        [NUM_LINES][HIST_DEPTH];
+  logic                     hist_invert     [NUM_LINES][HIST_DEPTH];
+  logic                     hist_osc        [NUM_LINES][HIST_DEPTH];
+  logic                     hist_clear      [NUM_LINES][HIST_DEPTH];
 
-  bit                trace_enable;
-  bit                depth_reported;
+  bit                       trace_enable;
+  bit                       depth_reported;
+
+  // Random resolutions by value, read back from the line coverage
+  int unsigned              tap_zeros;
+  int unsigned              tap_ones;
+  int unsigned              main_sync_zeros;
+  int unsigned              main_sync_ones;
+  int unsigned              ps_sync_zeros;
+  int unsigned              ps_sync_ones;
+  int unsigned              bubble_words;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -125,12 +134,19 @@ module tb_macro
   // Control capture
   // --------------------------------------------------------------------------
   function automatic void init(bit trace);
-    trace_enable   = trace;
-    phase_edge     = -1;
-    phase_value    = 0;
-    depth_reported = 1'b0;
-    line_word_o    = '0;
-    line_level_o   = '0;
+    trace_enable    = trace;
+    tap_zeros       = 0;
+    tap_ones        = 0;
+    main_sync_zeros = 0;
+    main_sync_ones  = 0;
+    ps_sync_zeros   = 0;
+    ps_sync_ones    = 0;
+    bubble_words    = 0;
+    phase_edge      = -1;
+    phase_value     = 0;
+    depth_reported  = 1'b0;
+    line_word_o     = '0;
+    line_level_o    = '0;
     for (int line = 0; line < NUM_LINES; line++) begin
       for (int index = 0; index < HIST_DEPTH; index++) begin
         hist_sel[line][index]    = '0;
@@ -190,6 +206,8 @@ module tb_macro
     word_t  word;
     word_t  resolved;
     bit     random_value;
+    int     lowest_zero;
+    int     highest_one;
 
     edge_time   = edge_index * period_fs;
     half_window = window_fs / 2;
@@ -256,7 +274,9 @@ module tb_macro
 
     // Taps inside a capture window resolve at random
     if (window_fs > 0) begin
-      resolved = '0;
+      resolved    = '0;
+      lowest_zero = NUM_TAPS;
+      highest_one = -1;
       foreach (change_time[index]) begin
         index_low  = taps_below(line, edge_time - change_time[index] - half_window);
         index_high = taps_upto(line, edge_time - change_time[index] + half_window);
@@ -266,8 +286,20 @@ module tb_macro
             random_value  = rng_bit(RNG_TAP);
             word[tap]     = random_value;
             out_line($sformatf("meta tap %0d %0d %0d %0d", line, edge_index, tap, random_value));
+            if (random_value) begin
+              tap_ones++;
+              if (tap > highest_one) highest_one = tap;
+            end else begin
+              tap_zeros++;
+              if (tap < lowest_zero) lowest_zero = tap;
+            end
           end
         end
+      end
+
+      // Random zero below a random one
+      if (lowest_zero < highest_one) begin
+        bubble_words++;
       end
     end
     return word;
@@ -316,6 +348,22 @@ module tb_macro
                 channel, seen_time - half_window, seen_time + half_window
             )) begin
           value = rng_bit(RNG_SYNC);
+          case ({
+            phase_shifted, value
+          })
+            2'b00: begin
+              main_sync_zeros++;
+            end
+            2'b01: begin
+              main_sync_ones++;
+            end
+            2'b10: begin
+              ps_sync_zeros++;
+            end
+            default: begin
+              ps_sync_ones++;
+            end
+          endcase
           out_line(
               $sformatf(
               "meta sync %s %0d %0d %0d", phase_shifted ? "ps" : "main", line, edge_index, value));

@@ -123,23 +123,30 @@ module tb_top;
   // Run state
   // --------------------------------------------------------------------------
   // Offsets of the actions within one clock period
-  longint at_drive;
-  longint at_word;
-  longint at_ps_rise;
-  longint at_reset;
-  longint at_fall;
-  longint at_ps_fall;
-  longint at_level;
-  longint at_monitor;
+  longint      at_drive;
+  longint      at_word;
+  longint      at_ps_rise;
+  longint      at_reset;
+  longint      at_fall;
+  longint      at_ps_fall;
+  longint      at_level;
+  longint      at_monitor;
 
-  longint main_assert_cycle;
-  longint main_release_cycle;
-  longint ps_assert_cycle;
-  longint ps_release_cycle;
-  bit     main_low_in_cycle;
-  longint main_up_cycles;
-  int     command_index;
-  bit     run_over;
+  longint      main_assert_cycle;
+  longint      main_release_cycle;
+  longint      ps_assert_cycle;
+  longint      ps_release_cycle;
+  bit          main_low_in_cycle;
+  longint      main_up_cycles;
+  int          command_index;
+  bit          run_over;
+
+  // Event counters, read back from the line coverage
+  int unsigned main_release_accesses;
+  int unsigned ps_release_accesses;
+  int unsigned ps_resets_between_clean_pairs;
+  bit          clean_pair_seen;
+  bit          ps_reset_after_clean_pair;
 
   task automatic wait_until(longint time_fs);
     longint now;
@@ -240,7 +247,32 @@ module tb_top;
     else main_up_cycles++;
     u_apb.sample(cycle, main_up_cycles >= MAIN_UP_CYCLES);
     u_stream.sample(cycle, main_up_cycles < MAIN_UP_CYCLES);
+
+    // Transfers seen by the first edge after a reset release
+    if (psel && cycle == main_release_cycle) begin
+      main_release_accesses++;
+    end
+    if (psel && cycle == ps_release_cycle) begin
+      ps_release_accesses++;
+    end
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Phase-shifted reset between two clean stamp pairs
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n || (u_dut.pair_valid & ~u_dut.pair_ok) != '0) begin
+      clean_pair_seen           = 1'b0;
+      ps_reset_after_clean_pair = 1'b0;
+    end else if (u_dut.pair_valid != '0) begin
+      if (ps_reset_after_clean_pair) begin
+        ps_resets_between_clean_pairs++;
+      end
+      clean_pair_seen           = 1'b1;
+      ps_reset_after_clean_pair = 1'b0;
+    end
+    if (!rst_ps_n && clean_pair_seen) ps_reset_after_clean_pair = 1'b1;
+  end
 
   // --------------------------------------------------------------------------
   // Main loop
@@ -251,19 +283,24 @@ module tb_top;
     longint base;
     bit     loaded;
 
-    clk                = 1'b0;
-    clk_ps             = 1'b0;
-    rst_n              = 1'b1;
-    rst_ps_n           = 1'b1;
-    trigger            = 1'b0;
-    main_assert_cycle  = -1;
-    main_release_cycle = INITIAL_RESET_CYCLES;
-    ps_assert_cycle    = -1;
-    ps_release_cycle   = INITIAL_RESET_CYCLES;
-    main_low_in_cycle  = 1'b1;
-    main_up_cycles     = 0;
-    command_index      = 0;
-    run_over           = 1'b0;
+    clk                           = 1'b0;
+    clk_ps                        = 1'b0;
+    rst_n                         = 1'b1;
+    rst_ps_n                      = 1'b1;
+    trigger                       = 1'b0;
+    main_assert_cycle             = -1;
+    main_release_cycle            = INITIAL_RESET_CYCLES;
+    ps_assert_cycle               = -1;
+    ps_release_cycle              = INITIAL_RESET_CYCLES;
+    main_low_in_cycle             = 1'b1;
+    main_up_cycles                = 0;
+    command_index                 = 0;
+    run_over                      = 1'b0;
+    main_release_accesses         = 0;
+    ps_release_accesses           = 0;
+    ps_resets_between_clean_pairs = 0;
+    clean_pair_seen               = 1'b0;
+    ps_reset_after_clean_pair     = 1'b0;
     u_apb.init();
     u_stream.init();
     u_macro.init($test$plusargs("trace"));

@@ -449,5 +449,8 @@ module tmu_cal
   `TMU_COVER(c_done, pass_end, clk_i, rst_ni)
   `TMU_COVER(c_swap, swap_fire, clk_i, rst_ni)
   `TMU_COVER(c_swap_command, swap_i && standby_valid, clk_i, rst_ni)
+  `TMU_COVER(c_continuous, swap_fire && continuous_i, clk_i, rst_ni)
+  `TMU_COVER(c_reset_in_collect, !rst_ni && $past(rst_ni) && $past(state_q == CAL_COLLECT), clk_i, 1'b1)
+  `TMU_COVER(c_reset_in_pass, !rst_ni && $past(rst_ni) && $past(state_q == CAL_PASS), clk_i, 1'b1)
 
 endmodule

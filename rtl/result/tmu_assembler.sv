@@ -544,5 +544,10 @@ module tmu_assembler
   `TMU_COVER(c_late_capture, s3_lookup_q && |(s3_used_q & {(|s3_fine_q[2][FINE_W-1:FRAC_W]), (|s3_fine_q[1][FINE_W-1:FRAC_W]), (|s3_fine_q[0][FINE_W-1:FRAC_W])}), clk_i, rst_ni)
   `TMU_COVER(c_range_count, s4_valid_q && !s4_meta_q.end_of_job && s4_count_range, clk_i, rst_ni)
   `TMU_COVER(c_range_span, s2_lookup_q && |(s2_used & s2_saturated), clk_i, rst_ni)
+  `TMU_COVER(c_min_high_width, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_WIDTH) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
+  `TMU_COVER(c_min_high_duty, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
+  `TMU_COVER(c_min_high_freq, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
+  `TMU_COVER(c_min_low_duty, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
+  `TMU_COVER(c_min_low_freq, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
 
 endmodule

@@ -740,5 +740,7 @@ module tmu_stats
 
   `TMU_COVER(c_hist_bin_first, c_good_q && (c_bin_q == '0), clk_i, rst_ni)
   `TMU_COVER(c_hist_bin_last, c_good_q && (c_bin_q == '1), clk_i, rst_ni)
+  `TMU_COVER(c_hist_shift_min, a_good && (a_shift_q == '0), clk_i, rst_ni)
+  `TMU_COVER(c_hist_shift_max, a_good && (a_shift_q == HIST_SHIFT_W'(47)), clk_i, rst_ni)
 
 endmodule

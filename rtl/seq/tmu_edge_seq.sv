@@ -936,6 +936,10 @@ module tmu_edge_seq
   `TMU_COVER(c_missing_edge, expire_edge, clk_i, rst_ni)
   `TMU_COVER(c_missing_trigger, expire_trig, clk_i, rst_ni)
   `TMU_COVER(c_guard, |(guard_window | guard_arm), clk_i, rst_ni)
+  `TMU_COVER(c_stale_stop_start, discard_now && capture[0], clk_i, rst_ni)
+  `TMU_COVER(c_bank_wait, head_valid_i && (state_q == JOB_IDLE) && (bank_q == '0), clk_i, rst_ni)
+  `TMU_COVER(c_cal_trigger_wait, cal_want_i && (state_q == JOB_WAIT_TRIG), clk_i, rst_ni)
+  `TMU_COVER(c_reset_in_rep, !rst_ni && $past(rst_ni) && $past(rep_active_q), clk_i, 1'b1)
   `TMU_ASSERT_INIT(a_trig_to_arm, TRIG_TO_ARM >= 2)
   `TMU_ASSERT_INIT(a_pair_lat, PAIR_LAT >= 2)
   `TMU_ASSERT_INIT(a_dec_lat, DEC_LAT >= 2)
@@ -952,5 +956,6 @@ module tmu_edge_seq
   `TMU_COVER(c_ordinal_stop, capture[1] && (ordinal[1] > ORD_W'(1)), clk_i, rst_ni)
   `TMU_COVER(c_end_done, end_emit && (end_code_q == ERR_NONE), clk_i, rst_ni)
   `TMU_COVER(c_end_aborted, end_emit && (end_code_q == ERR_ABORTED), clk_i, rst_ni)
+  `TMU_COVER(c_done_reps_max, end_emit && (end_code_q == ERR_NONE) && (job_q.reps == '1), clk_i, rst_ni)
 
 endmodule

@@ -218,5 +218,6 @@ module tmu_line_ctrl
   `TMU_ASSERT_INIT(a_settle_cycles, SETTLE_CYCLES >= 2)
 
   `TMU_COVER(c_guard_settle, settling && rise_counted && !(arm_i ? same_source_i : allow_q), clk_i, rst_ni)
+  `TMU_COVER(c_guard_window, guard_window_o, clk_i, rst_ni)
 
 endmodule

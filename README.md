@@ -78,3 +78,60 @@ Python 3 and NumPy.
 | `make test` | unit tests and every top-level case against the reference model |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | deliberate one-line faults, each run against its test |
+
+## Measured results
+
+Every figure below was measured on this tree by the make target named beside
+it. The target runs use the shipped sizes (24-bit coarse counters, 2^23 hits)
+and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| largest calibrated bin-center error | 1.5 ps | 0.021 ps | `make target-cal` |
+| calibration time with reports on | 2^23 + 1,000 clocks | 2^23 + 800 clocks | `make target-cal` |
+| RMS interval error, 10,000 intervals of 0 to 10 us | 10 ps | 7.602 ps | `make target-rms` |
+| coarse count of 2^24 - 1 clocks | exact | exact (32 ps total error on the linear table) | `make target-coarse` |
+| coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
+| two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
+| 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
+| cells after synthesis | | 114,952 and 9 macros, 19,170 um^2 | `make synth` |
+| worst setup slack, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
+| worst hold slack before layout, slow and fast | 0 ps or more | -104 ps and -95 ps | `make synth` |
+| line and branch coverage | 90% | 99.8% of lines, 99.7% of branches | `make coverage` |
+| mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
+
+The synthesis figures are for the netlist before placement, with ideal clocks
+and no wires. Setup closes with margin at both corners, so no path needed
+pipelining. The full design (about 115,000 cells) is too large for the
+stock flow in one piece, so `make pnr` will run at reduced sizes or unit by
+unit.
+
+## Known issues
+
+- No layout has been run, and `make pnr` and the gate-level reset check from
+  X in Icarus do not exist yet. Hold slack before layout is negative on the
+  level ports (their 60 ps minimum delay is left to layout), on the macro
+  data and address pins (the macros' 50 ps hold time) and on inputs with the
+  20 ps minimum input delay. The phase-shifted reset synchronizer has 5.8 ps
+  of hold margin at the fast corner.
+- One data pin lies on the main reset tree (the phase-shifted copy of the
+  main reset in `tmu_coarse_ps`) with a quarter period of setup time. After
+  layout the tree's insertion delay will count against it.
+- A repetition armed after a stall for an assembler slot starts at a time the
+  sequencer cannot choose, and its edge may fall in the guard window. That
+  measurement then carries a guard error and is left out of the statistics.
+  The reference model accepts such a guard error only in the case that
+  declares it (`backpressure_long`).
+- Duty cycle and frequency need a high and a low time of at least 6 T, so the
+  fastest signal they measure is about 30 MHz, and they take one measurement
+  every second period. A frequency measurement at 40 MHz is therefore not
+  possible, and the divider-limited credit case is tested at the fastest legal
+  rate (`freq_fastest`) and in the assembler unit test.
+- The job-progress proof (`make formal-edge-seq`) is unbounded but at small
+  sizes (TIMEOUT up to 15, REPS up to 3). A run at TIMEOUT up to 255 did not
+  close.
+- The unit tests take 30 to 55 s each, almost all of it Verilator's C++
+  compile, above the 30 s aimed at.
+- The full-size calibration, RMS, coarse-range and throughput runs take about
+  30 minutes together, so they are separate make targets (`make targets`) and
+  not part of `make ci`.
