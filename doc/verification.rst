@@ -750,3 +750,112 @@ Makefile includes. ``make targets`` runs ``target-cal``, ``target-rms``,
 ``--no-build``. ``dv/tests/run_target.sh`` generates a run's case, runs it
 through ``run_cases.py`` and prints the ``TARGET`` line. ``make test-reps-max``
 builds its own simulator into ``$(BUILD)/reps_max``.
+
+8. Unit Tests, Proofs, Mutants and Coverage
+===========================================
+
+8.1 Unit Tests
+--------------
+
+The hardest units have testbenches of their own. Each is self-checking, with
+expected values from a model written in the testbench or from Python vectors,
+and each runs from random initial state with assertions on. They are listed
+in the following table.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Content
+   * - ``test-regfile``
+     - register file, job queue
+     - every register and access type, strobes, bad addresses, full queue,
+       error priority, clears racing events, resets in traffic
+   * - ``test-edge-seq``, ``test-edge-seq-order``
+     - sequencer, line controllers
+     - every mode, ordinals, guard and settling rules, stale stops,
+       timeouts, triggers, aborts, credits, minimum times, throughput of one
+       measurement per 18 clocks, with the progress and order checkers bound
+   * - ``test-decoder``
+     - thermometer decoder
+     - random words with bubbles, zero and full words, overrun, window 8 and 9
+   * - ``test-coarse``, ``test-arbiter``
+     - coarse counters, arbiter
+     - two related clocks, edges near both clock edges, resets of each domain,
+       the arbiter rule against true edge times
+   * - ``test-cal``
+     - calibration
+     - histograms and centers against a model, back-to-back hits, pause and
+       resume, swaps at job boundaries, reset in a collection and a pass
+   * - ``test-assembler``, ``test-mul``, ``test-div``
+     - assembler, multiplier, divider
+     - every mode with exact rounding, credit stalls, operand corners against
+       Python fractions
+   * - ``test-stats``
+     - statistics, stream output
+     - several jobs with long stalls, extreme deviations, record order
+
+8.2 Proofs
+----------
+
+``make formal`` runs the SymbiYosys proofs in the following table. Each
+property is also written as concurrent SVA that runs in the unit tests.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Property
+     - Result
+   * - ``formal-arbiter``
+     - 8-bit counters, T of 64 steps
+     - with symbolic edge times, fine values, level-path offset and either
+       resolution of both synchronizers, the corrected count equals the true
+       count
+     - unbounded, k-induction
+   * - ``formal-line-ctrl``
+     - one line controller
+     - the gate opens only on a low level, one capture per arm, a capture
+       only with the gate open
+     - unbounded, PDR
+   * - ``formal-edge-seq``
+     - TIMEOUT up to 15, REPS up to 3, 4-bit counters
+     - a repetition completes or ends the job within TIMEOUT, a trigger wait
+       ends within TIMEOUT, a job ends within its budget, the end token
+       follows within 9 cycles when a slot is held
+     - unbounded, k-induction
+   * - ``formal-edge-seq-order``
+     - sequencer
+     - in modes 0 to 2 the stop line is released only after the start line
+     - unbounded, PDR
+   * - ``formal-cal``
+     - calibration control with free RAM data
+     - no lookup reads a table that a pass is writing
+     - unbounded, k-induction
+
+8.3 Mutants
+-----------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each, as
+old text, new text and the test that must catch it. ``scripts/mutants_draw.py``
+drew the lines with ``shuf`` from a fixed random source across the units and
+took each fault from a fixed list of operators, half of the rows in control
+logic. ``make mutants`` applies each row to a copy of the tree and runs its
+test. A row whose mutated line does not elaborate in slang left the table and
+is recorded in ``dv/mutants/removed.tsv``. Survivors listed in
+``dv/mutants/equivalent.tsv`` pass only when eqy proves them equal to the
+design in the same run. Two rows are proved equal this way (a truncated slice
+and an assertion line of a formal checker), and no row is waived.
+
+8.4 Coverage
+------------
+
+``make coverage`` builds every unit test, every case and the largest
+repetition run with Verilator line and user coverage into ``build/cov``,
+merges the results and runs ``scripts/coverage_report.py``. The report gives
+line and branch coverage of each RTL file and in total and lists the lines
+not reached. It fails below 90% of lines or branches, on a cover point of
+section 6 that is not hit, and on any failed run. Exclusions are listed with
+their reasons in ``dv/coverage/exclusions.txt``.
