@@ -45,17 +45,17 @@ def run_one(row, timeout):
     target = tree / path
     lines = target.read_text().splitlines(keepends=True)
 
-    # The drawn line is found by its text, white space folded, so that edits
-    # elsewhere in the file do not move it out of reach
+    # The drawn line is found by its text, white space folded, nearest to its
+    # drawn line number, so that edits elsewhere in the file do not lose it
     def folded(text):
         return " ".join(text.split())
 
     number = int(line) - 1
     if number >= len(lines) or folded(lines[number]) != folded(old):
         matches = [index for index, text in enumerate(lines) if folded(text) == folded(old)]
-        if len(matches) != 1:
+        if not matches:
             return ident, "LINE-GONE", ""
-        number = matches[0]
+        number = min(matches, key=lambda index: abs(index - number))
     current = lines[number]
     indent = current[: len(current) - len(current.lstrip())]
     lines[number] = indent + new + "\n"
