@@ -72,12 +72,15 @@ Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `test`, `formal` and `mutants` |
+| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `test` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` |
 | `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
 | `make test` | unit tests and every top-level case against the reference model |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | deliberate one-line faults, each run against its test |
+| `make coverage` | line, branch and cover-point coverage of every test |
+| `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners |
 
 ## Measured results
 
