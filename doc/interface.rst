@@ -539,8 +539,8 @@ trigger that finds no ready job, including one still settling, is counted in
 MISSED_TRIG, records a missed-trigger error and sets IRQ MISSED.
 
 A repetition is armed only when the sequencer holds one of the 4 assembler
-slots. The next repetition is armed in the cycle after the last capture of the
-previous one. After the last repetition, or when the job ends early, an end
+slots. The next repetition is armed in the cycle after the previous one
+completes. After the last repetition, or when the job ends early, an end
 token follows the job's last measurement through the result path. A job that
 ends in cycle E sends its end token from the sequencer by cycle E+9 when it
 holds an assembler slot, or else in the first later cycle in which it holds
@@ -569,8 +569,9 @@ releases in the next cycle. A rise seen in the cycle after a capture belongs to
 that capture and is not counted by a new arm.
 
 A rise seen in cycles R to R+3 gives a guard error, because the gate may have
-opened on a high signal. Order rules keep edges paired with the right
-measurement:
+opened on a high signal. A guard error never yields a measurement. It discards
+the attempt, and the repetition is armed again (section 6.4). Order rules keep
+edges paired with the right measurement:
 
 - In modes 0 to 2 line 0 is armed first, and line 1 is released only in a
   cycle after line 0's release. When line 1 captures first and line 0 has not
@@ -589,14 +590,17 @@ measurement:
 - A stop whose capture is seen in cycle c1 is discarded in cycle c1+LEAD+1 when line 0 has
   not captured in cycles c1 to c1+LEAD, also when line 0 captures in that
   cycle. Line 1 arms again in the same cycle.
-- Line 0 is armed for the next repetition only after every line of the
-  current repetition has captured.
+- Line 0 is armed for the next repetition only after the current repetition
+  has completed.
 
-A repetition completes when each line it uses has captured. A repetition armed
-in cycle a expires in cycle a+TIMEOUT, and a trigger-waiting job that left the
+A repetition completes in the first cycle in which each line it uses has
+captured, no guard error is seen or pending, and the cycle R+3 of every release
+of the attempt has been reached. A repetition armed in cycle a expires in cycle
+a+TIMEOUT, and a trigger-waiting job that left the
 queue in cycle p expires in cycle p+TIMEOUT. On expiry the job ends with a
-missing-edge error naming the lowest line not yet captured, or with a
-missing-trigger error. A capture in the cycle of expiry completes the
+missing-edge error naming the lowest line not yet captured in the current
+attempt (line 0 when every line has captured), or with a missing-trigger
+error. A capture in the cycle of expiry completes the
 repetition, and a trigger in that cycle arms the job. An abort in the cycle of
 expiry takes precedence. Stalls for an assembler slot are not counted in the
 timeout. A job that leaves the queue in cycle p therefore ends by cycle
@@ -625,7 +629,32 @@ figure in the table adds the synchronizer margins. A duty-cycle or frequency
 job takes one measurement every second period, because line 0 is armed again
 only after line 2 has captured.
 
-6.4 Abort and flush
+6.4 Retries
+-----------
+
+A guard error seen in cycle g, whether from a release window or from a
+settling window, discards the current attempt of the repetition in cycle g+1.
+Every line of the repetition is closed in that cycle, and every capture,
+count and stamp of the attempt, including a capture in cycle g+1, is dropped.
+A rise seen in cycle g+2 on a line whose capture was dropped in cycle g+1
+belongs to that capture and is not counted. The repetition is armed again in
+cycle g+2 with the same repetition number, exactly as a first attempt is
+armed: line 0, and line 1 in modes 0 to 2, count rises from that cycle, and
+the release order and stop lead of section 6.3 apply afresh. A stale stop is
+not discarded in cycle g+1, and a stop lead that runs is stopped.
+
+The retry keeps the assembler slot of its repetition, so it never waits for
+one. Its timer is not restarted, so a repetition first armed in cycle a still
+expires in cycle a+TIMEOUT however often it is retried, and the bounds of
+section 6.3 hold unchanged. An abort or an expiry in cycle g+1 or g+2 ends the
+job in place of the retry.
+
+A discarded attempt never reaches a measurement record or the statistics, and
+it records no error. The summary counts the discarded attempts of the job
+(section 11.2). A job that completes therefore holds exactly REPS
+measurements, and only range, coarse and code errors remain among them.
+
+6.5 Abort and flush
 -------------------
 
 ABORT ends the running or trigger-waiting job with an aborted error. Its
@@ -747,8 +776,8 @@ In modes 5 and 6 the high time is the femtosecond interval from line 0 to line
 1 and the period the one from line 0 to line 2. The duty cycle is
 ``round(2^16 · high / period)`` and the frequency
 ``round(10^15 · 2^16 / period)``. Every rounding in this section is to the
-nearest integer with ties away from zero. For a measurement with a guard or
-coarse error, N follows from the stamps as in section 8 and can differ from the
+nearest integer with ties away from zero. For a measurement with a coarse
+error, N follows from the stamps as in section 8 and can differ from the
 clock count of the captured words, for example when the gate opened on a high
 level.
 
@@ -768,7 +797,7 @@ count that already gives a range error can wrap.
 9.2 Statistics
 --------------
 
-Every measurement without a range, guard or coarse error is valid and enters
+Every measurement without a range or coarse error is valid and enters
 the job's statistics. Code errors are flagged and kept. With x0 the value of
 the job's first valid measurement and d = x - x0, the statistics are the count,
 the minimum and maximum of x (signed), x0, the sum of d (65 bits, signed) and
@@ -776,7 +805,7 @@ the sum of d squared (112 bits, unsigned), all exact. The histogram counts each
 valid d in bin ``clamp((d >>> HIST_SHIFT) + 32, 0, 63)``, where the shift is
 arithmetic (rounding toward minus infinity).
 
-A measurement with a range, guard or coarse flag is counted as an error, and
+A measurement with a range or coarse flag is counted as an error, and
 one with a code flag as a code error. A measurement with both is counted in
 both.
 
@@ -807,7 +836,7 @@ The following error codes are defined.
    * - 4
      - guard
      - rise in the guard window or in a settling window
-     - as range
+     - attempt discarded and armed again (section 6.4), never in a record
    * - 5
      - code
      - non-monotone word or overrun
@@ -877,7 +906,8 @@ histogram directly follows its summary.
      - EDGE: line of a missing edge in the summary and histogram of a job
        that ended with code 2, zero otherwise
    * - 16:13
-     - FLAGS: code, guard, coarse, range (bit 13); in a summary the OR over
+     - FLAGS: code, guard (always zero, section 6.4), coarse, range (bit 13);
+       in a summary the OR over
        every measurement of the job; zero in a histogram
    * - 12:0
      - zero
@@ -911,8 +941,10 @@ are sign-extended to 64 bits.
      - beat k: bin k in 63:56, hits in 55:32, center in 17:0
 
 The counts beat of a summary holds the valid count in bits 15:0, the count of
-measurements with a range, guard or coarse error in 31:16, the count with a
-code error in 47:32 and the measurements done in 63:48. With no valid
+measurements with a range or coarse error in 31:16, the count with a code
+error in 47:32 and the count of discarded attempts (section 6.4) in 63:48,
+which saturates at 65,535. The measurements done are in the header's REP
+field. With no valid
 measurement the other seven beats are zero. The sum of d fills two beats as a
 128-bit two's complement value, low beat first. The sum of d squared fills two
 beats as a 128-bit unsigned value whose bits 127:112 are zero.
@@ -944,7 +976,10 @@ Requests that meet on one resource resolve as follows.
    * - swap request or finished pass during a job
      - swap after the job ends, the next job waits for it
    * - capture in the cycle the timeout expires
-     - the repetition completes
+     - the repetition completes, unless a guard error is seen or pending
+   * - guard error and expiry or abort in one cycle, or in the cycle of the
+       discard or the retry
+     - the job ends as by the expiry or abort, with no retry
    * - CAL_START while a job runs
      - collection starts paused
    * - CAL_SWAP during a pass, or with an unwritten standby table

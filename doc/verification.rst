@@ -448,10 +448,10 @@ sections and design-review findings that they show.
      - 6.2, 12
    * - ``abort_waiting``
      - abort of a trigger-waiting job
-     - 6.4
+     - 6.5
    * - ``abort_flush``
      - abort and flush in one write, completed measurements kept
-     - 6.4
+     - 6.5
    * - ``dr1_prop_armed_mid``
      - propagation delay at 20 MHz, armed between a start and its stop
      - 6.3, review 1

@@ -205,6 +205,7 @@ package tmu_pkg;
     tmu_meas_flags_t         flags;
     tmu_err_e                end_code;
     logic [LINE_IDX_W-1:0]   end_edge;
+    logic [REPS_W-1:0]       retries;
   } tmu_meas_t;
 
   // --------------------------------------------------------------------------
@@ -223,6 +224,7 @@ package tmu_pkg;
     logic [FS_W-1:0]         period_fs;
     tmu_err_e                end_code;
     logic [LINE_IDX_W-1:0]   end_edge;
+    logic [REPS_W-1:0]       retries;
   } tmu_result_t;
 
   // --------------------------------------------------------------------------
