@@ -54,6 +54,19 @@ module tmu_coarse
 
   assign count_o = STAMP_W'(count_q);
 
+  // The phase-shifted domain sees the main reset through this flop. Its
+  // synchronizer input then hangs on a data net with a quarter period of
+  // setup, never on the main reset tree.
+  logic main_running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_running_q <= 1'b0;
+    end else begin
+      main_running_q <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Level synchronizers and rises
   // ==========================================================================
@@ -94,7 +107,7 @@ module tmu_coarse
   ) u_coarse_ps (
     .clk_ps_i      (clk_ps_i),
     .rst_ps_ni     (rst_ps_ni),
-    .main_rst_ni   (rst_ni),
+    .main_running_i(main_running_q),
     .main_count_i  (count_q),
     .level_i       (level_i),
     .stamp_toggle_o(ps_toggle),

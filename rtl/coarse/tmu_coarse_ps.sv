@@ -11,7 +11,7 @@ module tmu_coarse_ps
 ) (
   input  logic                               clk_ps_i,
   input  logic                               rst_ps_ni,
-  input  logic                               main_rst_ni,
+  input  logic                               main_running_i,
   input  logic [ COARSE_W-1:0]               main_count_i,
   input  logic [NUM_LINES-1:0]               level_i,
   output logic [NUM_LINES-1:0]               stamp_toggle_o,
@@ -35,7 +35,7 @@ module tmu_coarse_ps
   ) u_sync_main_reset (
     .clk_i (clk_ps_i),
     .rst_ni(rst_ps_ni),
-    .d_i   (main_rst_ni),
+    .d_i   (main_running_i),
     .q_o   (main_running)
   );
 
