@@ -19,6 +19,7 @@ rtl/result/tmu_mul.sv
 rtl/result/tmu_div.sv
 rtl/result/tmu_assembler.sv
 rtl/result/tmu_stats_acc.sv
+rtl/result/tmu_stats_packer.sv
 rtl/result/tmu_stats.sv
 rtl/result/tmu_stream_out.sv
 rtl/top/tmu_top.sv

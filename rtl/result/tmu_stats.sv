@@ -1,5 +1,5 @@
 // ============================================================================
-// tmu_stats.sv : per-job statistics banks and record packing
+// tmu_stats.sv : per-job statistics banks and bank ownership
 // ============================================================================
 
 `include "tmu_assert.svh"
@@ -45,36 +45,6 @@ module tmu_stats
   localparam int unsigned SUM_SEG_W = 33;
   localparam int unsigned SQSUM_SEG_W = 28;
   localparam int unsigned HIST_IDX_W = $clog2(HIST_BINS);
-  localparam int unsigned REC_QUEUE_DEPTH = 4;
-  localparam int unsigned BEAT_W = 64;
-  localparam int unsigned BINS_PER_BEAT = BEAT_W / HIST_COUNT_W;
-  localparam int unsigned HIST_HDR_BEAT = SUM_BEATS + 1;
-  localparam int unsigned DRAIN_LAST_BEAT = SUM_BEATS + HIST_BEATS + 1;
-  localparam int unsigned BEAT_IDX_W = $clog2(DRAIN_LAST_BEAT + 1);
-  localparam int unsigned HDR_BEATS_W = 9;
-  localparam int unsigned SUM_IDX_W = $clog2(SUM_BEATS);
-
-  typedef enum logic {
-    DESC_MEAS  = 1'b0,
-    DESC_DRAIN = 1'b1
-  } desc_kind_e;
-
-  // One entry per record, in arrival order. A drain entry names the bank
-  // whose summary and histogram follow.
-  typedef struct packed {
-    desc_kind_e            kind;
-    logic [BANK_W-1:0]     bank;
-    logic                  ratio;
-    tmu_mode_e             mode;
-    logic [TAG_W-1:0]      tag;
-    logic [REPS_W-1:0]     rep;
-    tmu_err_e              code;
-    logic [LINE_IDX_W-1:0] edge_idx;
-    tmu_meas_flags_t       flags;
-    logic [VALUE_W-1:0]    value;
-    logic [FS_W-1:0]       high_fs;
-    logic [FS_W-1:0]       period_fs;
-  } rec_desc_t;
 
   function automatic tmu_err_e flag_code(input tmu_meas_flags_t flags);
     if (flags.range) begin
@@ -89,31 +59,28 @@ module tmu_stats
     return ERR_NONE;
   endfunction
 
-  function automatic logic [BEAT_W-1:0] sign_extend(input logic [VALUE_W-1:0] value);
-    return {{(BEAT_W - VALUE_W) {value[VALUE_W-1]}}, value};
-  endfunction
-
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // input and bank ownership
   logic                      run_q;
-  logic      [   BANK_W-1:0] acc_bank_q;
-  logic      [NUM_BANKS-1:0] draining_q;
-  logic      [NUM_BANKS-1:0] bank_clear;
+  logic     [    BANK_W-1:0] acc_bank_q;
+  logic     [ NUM_BANKS-1:0] draining_q;
+  logic     [ NUM_BANKS-1:0] bank_clear;
   logic                      accept;
   logic                      in_end;
   logic                      in_flagged;
   logic                      in_end_err;
-  rec_desc_t                 in_desc;
+  tmu_err_e                  in_code;
+  logic     [LINE_IDX_W-1:0] in_edge;
 
-  // record queue
-  logic      rq_push;
-  logic      rq_in_ready;
-  logic      rq_out_valid;
-  rec_desc_t head;
-  logic      rq_pop;
+  // record packer
+  logic              entry_valid;
+  logic              entry_ready;
+  logic [BANK_W-1:0] read_bank;
+  logic              release_valid;
+  logic [BANK_W-1:0] release_bank;
 
   // stage A: registered result
   logic                               a_valid_q;
@@ -178,22 +145,6 @@ module tmu_stats
   logic            [   NUM_BANKS-1:0]                   closed_q;
   logic            [   NUM_BANKS-1:0]                   drain_ready;
 
-  // serializer and output register
-  logic [BEAT_IDX_W-1:0] beat_q;
-  logic [BEAT_IDX_W-1:0] head_last_beat;
-  logic                  ser_valid;
-  logic                  ser_last;
-  logic                  ser_record_end;
-  logic [    BEAT_W-1:0] ser_data;
-  logic                  load;
-  logic                  out_valid_q;
-  logic [    BEAT_W-1:0] out_data_q;
-  logic                  out_last_q;
-  logic                  out_release_q;
-  logic [    BANK_W-1:0] out_bank_q;
-  logic                  release_q;
-  logic [    BANK_W-1:0] release_bank_q;
-
   // events
   logic          err_valid_q;
   tmu_err_info_t err_info_q;
@@ -206,12 +157,14 @@ module tmu_stats
   // ==========================================================================
   // A result is taken only when the record queue has room, whether or not it
   // needs an entry, so that the ready does not depend on the data.
-  assign result_ready_o = run_q && rq_in_ready && !draining_q[acc_bank_q];
+  assign result_ready_o = run_q && entry_ready && !draining_q[acc_bank_q];
   assign accept         = result_valid_i && result_ready_o;
 
   assign in_end     = result_i.end_of_job;
   assign in_flagged = !in_end && (result_i.flags != '0);
   assign in_end_err = in_end && (result_i.end_code != ERR_NONE);
+  assign in_code    = in_end ? result_i.end_code : flag_code(result_i.flags);
+  assign in_edge    = in_end ? result_i.end_edge : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,45 +193,6 @@ module tmu_stats
   end
 
   // ==========================================================================
-  // Record queue
-  // ==========================================================================
-  always_comb begin
-    in_desc.kind      = in_end ? DESC_DRAIN : DESC_MEAS;
-    in_desc.bank      = acc_bank_q;
-    in_desc.ratio     = mode_is_ratio(result_i.mode);
-    in_desc.mode      = result_i.mode;
-    in_desc.tag       = result_i.tag;
-    in_desc.rep       = result_i.rep;
-    in_desc.code      = in_end ? result_i.end_code : flag_code(result_i.flags);
-    in_desc.edge_idx  = in_end ? result_i.end_edge : '0;
-    in_desc.flags     = result_i.flags;
-    in_desc.value     = result_i.value;
-    in_desc.high_fs   = result_i.high_fs;
-    in_desc.period_fs = result_i.period_fs;
-  end
-
-  assign rq_push = accept && (in_end || result_i.report);
-
-  tmu_fifo #(
-    .WIDTH($bits(rec_desc_t)),
-    .DEPTH(REC_QUEUE_DEPTH)
-  ) u_rec_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (rq_push),
-    .in_data_i  (in_desc),
-    .in_ready_o (rq_in_ready),
-    .out_valid_o(rq_out_valid),
-    .out_data_o (head),
-    .out_ready_i(rq_pop),
-    // The level is not used, so the pin is left open.
-    // verilator lint_off PINCONNECTEMPTY
-    .level_o    ()
-    // verilator lint_on PINCONNECTEMPTY
-  );
-
-  // ==========================================================================
   // Events
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,8 +208,8 @@ module tmu_stats
       job_done_q  <= accept && in_end;
       job_err_q   <= accept && in_end_err;
       if (accept) begin
-        err_info_q.code     <= in_desc.code;
-        err_info_q.edge_idx <= in_desc.edge_idx;
+        err_info_q.code     <= in_code;
+        err_info_q.edge_idx <= in_edge;
         err_info_q.tag      <= result_i.tag;
         err_info_q.rep      <= result_i.rep;
       end
@@ -555,170 +469,66 @@ module tmu_stats
   assign drain_ready = closed_q & sum_settled & square_settled;
 
   // ==========================================================================
-  // Serializer
+  // Record packer and bank release
   // ==========================================================================
-  always_comb begin
-    if (head.kind == DESC_DRAIN) begin
-      head_last_beat = BEAT_IDX_W'(DRAIN_LAST_BEAT);
-    end else if (head.ratio) begin
-      head_last_beat = BEAT_IDX_W'(MEAS_BEATS_RATIO);
-    end else begin
-      head_last_beat = BEAT_IDX_W'(MEAS_BEATS_INTERVAL);
-    end
-  end
+  assign entry_valid = accept && (in_end || result_i.report);
 
-  assign ser_valid = rq_out_valid && ((head.kind == DESC_MEAS) || drain_ready[head.bank]);
-  assign ser_last  = (beat_q == head_last_beat);
+  tmu_stats_packer #(
+    .BANK_W(BANK_W)
+  ) u_packer (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .entry_valid_i    (entry_valid),
+    .entry_drain_i    (in_end),
+    .entry_bank_i     (acc_bank_q),
+    .entry_mode_i     (result_i.mode),
+    .entry_tag_i      (result_i.tag),
+    .entry_rep_i      (result_i.rep),
+    .entry_code_i     (in_code),
+    .entry_edge_i     (in_edge),
+    .entry_flags_i    (result_i.flags),
+    .entry_value_i    (result_i.value),
+    .entry_high_fs_i  (result_i.high_fs),
+    .entry_period_fs_i(result_i.period_fs),
+    .entry_ready_o    (entry_ready),
+    .bank_o           (read_bank),
+    .bank_ready_i     (drain_ready[read_bank]),
+    .valid_count_i    (valid_count_q[read_bank]),
+    .error_count_i    (error_count_q[read_bank]),
+    .code_count_i     (code_count_q[read_bank]),
+    .flags_i          (flags_q[read_bank]),
+    .x0_i             (x0_q[read_bank]),
+    .min_i            (min_q[read_bank]),
+    .max_i            (max_q[read_bank]),
+    .sum_dev_i        (sum_dev[read_bank]),
+    .sum_square_i     (sum_square[read_bank]),
+    .hist_i           (hist_q[read_bank]),
+    .rec_valid_o      (rec_valid_o),
+    .rec_data_o       (rec_data_o),
+    .rec_last_o       (rec_last_o),
+    .rec_ready_i      (rec_ready_i),
+    .release_o        (release_valid),
+    .release_bank_o   (release_bank)
+  );
 
-  // The summary and the histogram are separate records within one drain
-  assign ser_record_end = ser_last || ((head.kind == DESC_DRAIN)
-                                       && (beat_q == BEAT_IDX_W'(SUM_BEATS)));
-  assign load = ser_valid && (!out_valid_q || rec_ready_i);
-  assign rq_pop = load && ser_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (load) begin
-      beat_q <= ser_last ? '0 : beat_q + 1'b1;
-    end
-  end
-
-  // Beat contents
-  tmu_rec_hdr_t                                       meas_header;
-  tmu_rec_hdr_t                                       sum_header;
-  tmu_rec_hdr_t                                       hist_header;
-  logic         [    SUM_BEATS-1:0][      BEAT_W-1:0] sum_payload;
-  logic         [    SUM_IDX_W-1:0]                   sum_index;
-  logic         [   BEAT_IDX_W-1:0]                   hist_index;
-  logic         [BINS_PER_BEAT-1:0][HIST_COUNT_W-1:0] hist_beat;
-
-  always_comb begin
-    meas_header = '0;
-    meas_header.rtype = REC_MEAS;
-    meas_header.mode = {1'b0, head.mode};
-    meas_header.tag = head.tag;
-    meas_header.rep = head.rep;
-    meas_header.beats    = head.ratio ? HDR_BEATS_W'(MEAS_BEATS_RATIO)
-                                      : HDR_BEATS_W'(MEAS_BEATS_INTERVAL);
-    meas_header.code = head.code;
-    meas_header.flags = head.flags;
-
-    sum_header          = '0;
-    sum_header.rtype    = REC_SUM;
-    sum_header.mode     = {1'b0, head.mode};
-    sum_header.tag      = head.tag;
-    sum_header.rep      = head.rep;
-    sum_header.beats    = HDR_BEATS_W'(SUM_BEATS);
-    sum_header.code     = head.code;
-    sum_header.edge_idx = head.edge_idx;
-    sum_header.flags    = flags_q[head.bank];
-
-    hist_header          = '0;
-    hist_header.rtype    = REC_HIST;
-    hist_header.mode     = {1'b0, head.mode};
-    hist_header.tag      = head.tag;
-    hist_header.rep      = valid_count_q[head.bank];
-    hist_header.beats    = HDR_BEATS_W'(HIST_BEATS);
-    hist_header.code     = head.code;
-    hist_header.edge_idx = head.edge_idx;
-  end
-
-  // Summary payload
-  always_comb begin
-    sum_payload[0] = {
-      head.rep, code_count_q[head.bank], error_count_q[head.bank], valid_count_q[head.bank]
-    };
-    sum_payload[1] = sign_extend(min_q[head.bank]);
-    sum_payload[2] = sign_extend(max_q[head.bank]);
-    sum_payload[3] = sign_extend(x0_q[head.bank]);
-    sum_payload[4] = sum_dev[head.bank][BEAT_W-1:0];
-    sum_payload[5] = {(BEAT_W) {sum_dev[head.bank][SUM_W-1]}};
-    sum_payload[6] = sum_square[head.bank][BEAT_W-1:0];
-    sum_payload[7] = BEAT_W'(sum_square[head.bank][SQSUM_W-1:BEAT_W]);
-  end
-
-  assign sum_index  = SUM_IDX_W'(beat_q - 1'b1);
-  assign hist_index = beat_q - BEAT_IDX_W'(HIST_HDR_BEAT + 1);
-  assign hist_beat  = hist_q[head.bank][hist_index*BINS_PER_BEAT+:BINS_PER_BEAT];
-
-  always_comb begin
-    if (head.kind == DESC_MEAS) begin
-      case (beat_q)
-        BEAT_IDX_W'(0): ser_data = meas_header;
-        BEAT_IDX_W'(1): ser_data = sign_extend(head.value);
-        BEAT_IDX_W'(2): ser_data = sign_extend(head.high_fs);
-        default:        ser_data = sign_extend(head.period_fs);
-      endcase
-    end else if (beat_q == '0) begin
-      ser_data = sum_header;
-    end else if (beat_q < BEAT_IDX_W'(HIST_HDR_BEAT)) begin
-      ser_data = sum_payload[sum_index];
-    end else if (beat_q == BEAT_IDX_W'(HIST_HDR_BEAT)) begin
-      ser_data = hist_header;
-    end else begin
-      ser_data = hist_beat;
-    end
-  end
-
-  // ==========================================================================
-  // Output register and bank release
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q   <= 1'b0;
-      out_data_q    <= '0;
-      out_last_q    <= 1'b0;
-      out_release_q <= 1'b0;
-      out_bank_q    <= '0;
-    end else if (load) begin
-      out_valid_q   <= 1'b1;
-      out_data_q    <= ser_data;
-      out_last_q    <= ser_record_end;
-      out_release_q <= ser_last && (head.kind == DESC_DRAIN);
-      out_bank_q    <= head.bank;
-    end else if (rec_ready_i) begin
-      out_valid_q   <= 1'b0;
-      out_release_q <= 1'b0;
-    end
-  end
-
-  // The bank is released once the last histogram beat has been taken by the
-  // stream side, and cleared in the same cycle for its next job.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q      <= 1'b0;
-      release_bank_q <= '0;
-    end else begin
-      release_q      <= out_valid_q && rec_ready_i && out_release_q;
-      release_bank_q <= out_bank_q;
-    end
-  end
-
+  // The bank is cleared in the cycle of its release, ready for its next job
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_clear[bank] = release_q && (release_bank_q == BANK_W'(bank));
+      bank_clear[bank] = release_valid && (release_bank == BANK_W'(bank));
     end
   end
 
-  assign bank_release_o = release_q;
-  assign rec_valid_o    = out_valid_q;
-  assign rec_data_o     = out_data_q;
-  assign rec_last_o     = out_last_q;
+  assign bank_release_o = release_valid;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
   `TMU_ASSERT_INIT(a_bank_width, NUM_BANKS == (1 << BANK_W))
-  `TMU_ASSERT_INIT(a_hist_beats, HIST_BEATS * BINS_PER_BEAT == HIST_BINS)
 
   `TMU_ASSERT(a_result_hold, result_valid_i && !result_ready_o |=> result_valid_i && $stable
                              (result_i), clk_i, rst_ni)
-  `TMU_ASSERT(a_rec_hold, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_data_o)
-                          && $stable(rec_last_o), clk_i, rst_ni)
-  `TMU_ASSERT(a_queue_push, rq_push |-> rq_in_ready, clk_i, rst_ni)
   `TMU_ASSERT(a_release_draining,
-              release_q |-> draining_q[release_bank_q] && closed_q[release_bank_q], clk_i, rst_ni)
+              release_valid |-> draining_q[release_bank] && closed_q[release_bank], clk_i, rst_ni)
   `TMU_ASSERT(a_no_update_on_clear, a_valid_q |-> !bank_clear[a_bank_q], clk_i, rst_ni)
   `TMU_ASSERT(a_no_hist_on_clear, c_good_q |-> !bank_clear[c_bank_q], clk_i, rst_ni)
   `TMU_ASSERT(a_no_square_on_clear, t_good |-> !bank_clear[t_bank], clk_i, rst_ni)
@@ -728,14 +538,12 @@ module tmu_stats
   `TMU_ASSERT(a_square_bank, square_valid |-> square_bank == t_bank, clk_i, rst_ni)
   `TMU_ASSERT(a_hist_no_wrap, c_good_q |-> (hist_q[c_bank_q][c_bin_q] != '1), clk_i, rst_ni)
   `TMU_ASSERT(a_count_no_wrap, a_good |-> (valid_count_q[a_bank_q] != '1), clk_i, rst_ni)
-  `TMU_ASSERT(a_drain_final, load && (head.kind == DESC_DRAIN) |-> drain_ready[head.bank], clk_i,
-              rst_ni)
   `TMU_ASSERT(a_one_event, $onehot0({meas_err_o, job_done_o}), clk_i, rst_ni)
 
   `TMU_COVER(c_both_draining, draining_q == '1, clk_i, rst_ni)
-  `TMU_COVER(c_bank_stall, result_valid_i && run_q && rq_in_ready && draining_q[acc_bank_q], clk_i,
+  `TMU_COVER(c_bank_stall, result_valid_i && run_q && entry_ready && draining_q[acc_bank_q], clk_i,
              rst_ni)
-  `TMU_COVER(c_queue_stall, result_valid_i && !rq_in_ready, clk_i, rst_ni)
+  `TMU_COVER(c_queue_stall, result_valid_i && !entry_ready, clk_i, rst_ni)
   `TMU_COVER(c_burst, accept && a_valid_q && b_good_q && c_good_q, clk_i, rst_ni)
 
   `TMU_COVER(c_hist_bin_first, c_good_q && (c_bin_q == '0), clk_i, rst_ni)

@@ -6,6 +6,7 @@ STATS_SRCS := rtl/pkg/tmu_pkg.sv \
               rtl/cells/tmu_fifo.sv \
               rtl/result/tmu_mul.sv \
               rtl/result/tmu_stats_acc.sv \
+              rtl/result/tmu_stats_packer.sv \
               rtl/result/tmu_stats.sv \
               rtl/result/tmu_stream_out.sv \
               dv/unit/stats/tb_stats.sv
