@@ -201,7 +201,7 @@ enum tmu_rec {
 #define TMU_SUM_VALID_SHIFT           0u
 #define TMU_SUM_DROPPED_SHIFT         16u
 #define TMU_SUM_CODE_ERR_SHIFT        32u
-#define TMU_SUM_DONE_SHIFT            48u
+#define TMU_SUM_RETRIES_SHIFT         48u
 #define TMU_SUM_COUNT_MASK            0xFFFFull
 
 /* Calibration beat */

@@ -55,6 +55,7 @@ module tmu_assembler
     tmu_meas_flags_t         flags;
     tmu_err_e                end_code;
     logic [LINE_IDX_W-1:0]   end_edge;
+    logic [REPS_W-1:0]       retries;
   } meta_t;
 
   typedef struct packed {
@@ -210,6 +211,7 @@ module tmu_assembler
     s3_meta_q.flags.code   <= s2_token_q.flags.code || (s2_lookup_q && |(s2_used & s2_bad_code));
     s3_meta_q.end_code     <= s2_token_q.end_code;
     s3_meta_q.end_edge     <= s2_token_q.end_edge;
+    s3_meta_q.retries      <= s2_token_q.retries;
     s3_used_q              <= s2_used;
     s3_fine_q              <= lookup_fine_i;
   end
@@ -392,6 +394,7 @@ module tmu_assembler
     mid_in.result.period_fs  = '0;
     mid_in.result.end_code   = s5_meta_q.end_code;
     mid_in.result.end_edge   = s5_meta_q.end_edge;
+    mid_in.result.retries    = s5_meta_q.retries;
 
     if (!s5_meta_q.end_of_job) begin
       mid_in.result.flags.range = s5_meta_q.flags.range || s5_overflow_q

@@ -490,6 +490,7 @@ module tmu_stats
     .entry_value_i    (result_i.value),
     .entry_high_fs_i  (result_i.high_fs),
     .entry_period_fs_i(result_i.period_fs),
+    .entry_retries_i  (result_i.retries),
     .entry_ready_o    (entry_ready),
     .bank_o           (read_bank),
     .bank_ready_i     (drain_ready[read_bank]),

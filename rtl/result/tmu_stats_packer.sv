@@ -25,6 +25,7 @@ module tmu_stats_packer
   input  logic            [   VALUE_W-1:0] entry_value_i,
   input  logic            [      FS_W-1:0] entry_high_fs_i,
   input  logic            [      FS_W-1:0] entry_period_fs_i,
+  input  logic            [    REPS_W-1:0] entry_retries_i,
   output logic                             entry_ready_o,
 
   // Totals of the bank named by the queue head
@@ -84,6 +85,7 @@ module tmu_stats_packer
     logic [VALUE_W-1:0]    value;
     logic [FS_W-1:0]       high_fs;
     logic [FS_W-1:0]       period_fs;
+    logic [REPS_W-1:0]     retries;
   } rec_desc_t;
 
   function automatic logic [BEAT_W-1:0] sign_extend(input logic [VALUE_W-1:0] value);
@@ -141,6 +143,7 @@ module tmu_stats_packer
     in_desc.value     = entry_value_i;
     in_desc.high_fs   = entry_high_fs_i;
     in_desc.period_fs = entry_period_fs_i;
+    in_desc.retries   = entry_retries_i;
   end
 
   tmu_fifo #(
@@ -230,7 +233,7 @@ module tmu_stats_packer
 
   // Summary payload
   always_comb begin
-    sum_payload[0] = {head.rep, code_count_i, error_count_i, valid_count_i};
+    sum_payload[0] = {head.retries, code_count_i, error_count_i, valid_count_i};
     sum_payload[1] = sign_extend(min_i);
     sum_payload[2] = sign_extend(max_i);
     sum_payload[3] = sign_extend(x0_i);

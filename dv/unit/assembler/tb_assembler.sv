@@ -150,6 +150,7 @@ module tb_assembler;
     expected.result.period_fs  = '0;
     expected.result.end_code   = token.end_code;
     expected.result.end_edge   = token.end_edge;
+    expected.result.retries    = token.retries;
     expected.value_known       = 1'b1;
     expected.token             = token;
     if (token.end_of_job) begin
@@ -276,6 +277,7 @@ module tb_assembler;
     if (end_token) begin
       token.end_code = tmu_err_e'($urandom_range(3) == 0 ? 0 : $urandom_range(11));
       token.end_edge = LINE_IDX_W'($urandom);
+      token.retries  = ($urandom_range(3) == 0) ? REPS_W'(65535) : REPS_W'($urandom);
       return token;
     end
     token.edge_valid = mode_is_ratio(token.mode) ? 3'b111 : 3'b011;
@@ -435,10 +437,10 @@ module tb_assembler;
       errors++;
       if (errors < 20) begin
         $display(
-            "FAIL result %0d mode %0d rep %0d end %0d: got value %h high %h period %h flags %b, expected value %h high %h period %h flags %b",
+            "FAIL result %0d mode %0d rep %0d end %0d: got value %h high %h period %h flags %b retries %0d, expected value %h high %h period %h flags %b retries %0d",
             checked, got.mode, got.rep, got.end_of_job, got.value, got.high_fs, got.period_fs,
-            got.flags, want.result.value, want.result.high_fs, want.result.period_fs,
-            want.result.flags);
+            got.flags, got.retries, want.result.value, want.result.high_fs, want.result.period_fs,
+            want.result.flags, want.result.retries);
         for (int line = 0; line < NUM_LINES; line++) begin
           $display("  edge %0d: count %0d fine %h span %h main %h ps %h ok %b", line,
                    want.token.edges[line].count, fine_table[line][want.token.edges[line].count],

@@ -37,13 +37,14 @@ module tb_stats;
   } meas_t;
 
   typedef struct {
-    tmu_mode_e  mode;
-    logic [7:0] tag;
-    logic [5:0] shift;
-    bit         report;
-    tmu_err_e   end_code;
-    logic [1:0] end_edge;
-    int         end_gap;
+    tmu_mode_e   mode;
+    logic [7:0]  tag;
+    logic [5:0]  shift;
+    bit          report;
+    tmu_err_e    end_code;
+    logic [1:0]  end_edge;
+    logic [15:0] retries;
+    int          end_gap;
   } job_t;
 
   // ==========================================================================
@@ -201,11 +202,11 @@ module tb_stats;
     return word;
   endfunction
 
-  // flags[0] range, [1] coarse, [2] guard, [3] code
+  // flags[0] range, [1] coarse, [2] guard, [3] code. A guard error discards
+  // the attempt before the result path, so results never carry flag 2.
   function automatic int first_code(input logic [3:0] flags);
     if (flags[0]) return 3;
     if (flags[1]) return 6;
-    if (flags[2]) return 4;
     if (flags[3]) return 5;
     return 0;
   endfunction
@@ -319,7 +320,7 @@ module tb_stats;
 
       flags_or = flags_or | meas.flags;
       if (meas.flags[3]) code_count++;
-      if (meas.flags[2:0] != 0) begin
+      if (meas.flags[1:0] != 0) begin
         error_count++;
       end else begin
         valid_count++;
@@ -356,6 +357,7 @@ module tb_stats;
     token.rep        = 16'(count);
     token.end_code   = job.end_code;
     token.end_edge   = job.end_edge;
+    token.retries    = job.retries;
     push_item(token, job.end_gap, count == 0);
 
     exp_job_done++;
@@ -374,7 +376,7 @@ module tb_stats;
                int'(job.end_edge),
                flags_or
                ), 0);
-    push_stats({16'(count), 16'(code_count), 16'(error_count), 16'(valid_count)}, 0);
+    push_stats({job.retries, 16'(code_count), 16'(error_count), 16'(valid_count)}, 0);
     push_stats(sext48(minimum), 0);
     push_stats(sext48(maximum), 0);
     push_stats(sext48(origin), 0);
@@ -423,12 +425,25 @@ module tb_stats;
     end
     job.end_edge = (job.end_code == ERR_MISSING_EDGE) ? 2'(rnd(3)) : 2'd0;
     job.end_gap  = int'(rnd(4));
+    pick         = int'(rnd(8));
+    if (pick < 3) begin
+      job.retries = '0;
+    end else if (pick < 6) begin
+      job.retries = 16'(1 + rnd(20));
+    end else if (pick < 7) begin
+      job.retries = 16'(rnd(65536));
+    end else begin
+      job.retries = 16'hFFFF;
+    end
     return job;
   endfunction
 
+  // Any nonzero mix of range, coarse and code
   function automatic logic [3:0] random_flags(input int percent);
+    logic [2:0] mix;
     if (int'(rnd(100)) < percent) begin
-      return 4'(1 + rnd(15));
+      mix = 3'(1 + rnd(7));
+      return {mix[2], 1'b0, mix[1:0]};
     end
     return 4'd0;
   endfunction
@@ -871,6 +886,7 @@ module tb_stats;
     job.end_code = ERR_NONE;
     job.end_edge = 0;
     job.shift    = 47;
+    job.retries  = 16'hFFFF;
     for (int index = 0; index < 65535; index++) begin
       meas_t meas;
       meas.value     = (index == 0) ? VALUE_MIN : VALUE_MAX;
@@ -885,6 +901,7 @@ module tb_stats;
     job.end_code = ERR_ABORTED;
     job.end_edge = 0;
     job.shift    = 0;
+    job.retries  = 16'd1;
     for (int index = 0; index < 65535; index++) begin
       meas_t meas;
       meas.value     = (index == 0) ? VALUE_MAX : VALUE_MIN;
@@ -920,7 +937,7 @@ module tb_stats;
       meas.value     = extreme_value();
       meas.high_fs   = 0;
       meas.period_fs = 0;
-      meas.flags     = 4'(1 + rnd(7));
+      meas.flags     = {1'(rnd(2)), 1'b0, 2'(1 + rnd(3))};
       meas.gap       = 0;
       meas_q.push_back(meas);
     end
