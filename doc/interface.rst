@@ -59,10 +59,10 @@ extended by wait states. After a main reset the fine tables are linear and the c
 cleared in the first 128 clocks before a collection can start.
 
 A phase-shifted reset alone (``rst_ps_ni``) stops the phase-shifted counter and
-its stamps. Let A be the first ``clk_i`` edge after ``rst_ps_ni`` falls, and R
+its stamps. Let A be the first ``clk_i`` edge after ``rst_ps_ni`` falls, and B
 the first ``clk_i`` edge after the phase-shifted reset synchronizer releases
 (the second ``clk_ps_i`` edge after ``rst_ps_ni`` rises). Every measurement with
-an edge whose main-domain rise is seen in a cycle from A-4 to R+8 carries a
+an edge whose main-domain rise is seen in a cycle from A-4 to B+8 carries a
 coarse error and is left out of the statistics. Either bound can move one
 cycle later through synchronizer resolution. A rise seen within 10 cycles
 after the cycle in which PREADY first rises after a main reset carries the
@@ -594,14 +594,14 @@ edges paired with the right measurement:
   has completed.
 
 A repetition completes in the first cycle in which each line it uses has
-captured, no guard error is seen or pending, and the cycle R+3 of every release
-of the attempt has been reached. A repetition armed in cycle a expires in cycle
-a+TIMEOUT, and a trigger-waiting job that left the
-queue in cycle p expires in cycle p+TIMEOUT. On expiry the job ends with a
-missing-edge error naming the lowest line not yet captured in the current
-attempt (line 0 when every line has captured), or with a missing-trigger
-error. A capture in the cycle of expiry completes the
-repetition, and a trigger in that cycle arms the job. An abort in the cycle of
+captured, no guard error is seen in that cycle or pending from the cycle
+before, and the cycle R+3 of every release of the attempt has been reached. A
+repetition first armed in cycle a expires in cycle a+TIMEOUT, and a
+trigger-waiting job that left the queue in cycle p expires in cycle
+p+TIMEOUT. On expiry the job ends with a missing-edge error naming the lowest
+line not yet captured in the current attempt (line 0 when every line has
+captured), or with a missing-trigger error. A repetition that completes in the
+cycle of expiry is not expired, and a trigger in that cycle arms the job. An abort in the cycle of
 expiry takes precedence. Stalls for an assembler slot are not counted in the
 timeout. A job that leaves the queue in cycle p therefore ends by cycle
 p+4+REPS·(TIMEOUT+1), or by cycle p+TIMEOUT+1+REPS·(TIMEOUT+1) with TRIG_WAIT,
@@ -632,8 +632,9 @@ only after line 2 has captured.
 6.4 Retries
 -----------
 
-A guard error seen in cycle g, whether from a release window or from a
-settling window, discards the current attempt of the repetition in cycle g+1.
+A guard error seen in cycle g, whether from a release window, a settling
+window or a chained line's arm cycle, is pending in cycle g+1 and discards the
+current attempt of the repetition in that cycle.
 Every line of the repetition is closed in that cycle, and every capture,
 count and stamp of the attempt, including a capture in cycle g+1, is dropped.
 A rise seen in cycle g+2 on a line whose capture was dropped in cycle g+1
@@ -643,11 +644,19 @@ armed: line 0, and line 1 in modes 0 to 2, count rises from that cycle, and
 the release order and stop lead of section 6.3 apply afresh. A stale stop is
 not discarded in cycle g+1, and a stop lead that runs is stopped.
 
+Only the first guard error of an attempt has an effect. The release and
+settling windows of the attempt end with cycle g, so a rise seen in cycle g+1
+gives no guard error and is not counted.
+
 The retry keeps the assembler slot of its repetition, so it never waits for
 one. Its timer is not restarted, so a repetition first armed in cycle a still
 expires in cycle a+TIMEOUT however often it is retried, and the bounds of
-section 6.3 hold unchanged. An abort or an expiry in cycle g+1 or g+2 ends the
-job in place of the retry.
+section 6.3 hold unchanged. An abort or an expiry in cycle g, g+1 or g+2 ends
+the job in place of the retry. The attempt is counted as discarded in cycle
+g+1 unless the job ends in that cycle. A job that ends in cycle g or g+1 names
+the lowest line that the attempt has not captured (line 0 when every line has
+captured) in a missing-edge error, and one that ends in cycle g+2 names line
+0.
 
 A discarded attempt never reaches a measurement record or the statistics, and
 it records no error. The summary counts the discarded attempts of the job
@@ -778,8 +787,7 @@ In modes 5 and 6 the high time is the femtosecond interval from line 0 to line
 ``round(10^15 · 2^16 / period)``. Every rounding in this section is to the
 nearest integer with ties away from zero. For a measurement with a coarse
 error, N follows from the stamps as in section 8 and can differ from the
-clock count of the captured words, for example when the gate opened on a high
-level.
+clock count of the captured words.
 
 The following cases give a range error. I is taken modulo 2^42, and only a
 count that already gives a range error can wrap.
@@ -827,7 +835,7 @@ The following error codes are defined.
      - job ends, records sent
    * - 2
      - missing edge
-     - timeout before a line of a repetition captured
+     - timeout before a repetition completed
      - job ends, records sent
    * - 3
      - range
@@ -835,7 +843,8 @@ The following error codes are defined.
      - measurement left out of statistics, job continues
    * - 4
      - guard
-     - rise in the guard window or in a settling window
+     - rise in the guard window, in a settling window or in a chained line's
+       arm cycle
      - attempt discarded and armed again (section 6.4), never in a record
    * - 5
      - code
@@ -867,8 +876,9 @@ The following error codes are defined.
      - ABORT
      - job ends, records sent
 
-A measurement's record code is the first of range, coarse, guard and code that
-it carries. Every error is recorded in ERR_INFO and ERR_FLAGS.
+A measurement's record code is the first of range, coarse and code that
+it carries. Every error except guard is recorded in ERR_INFO and ERR_FLAGS,
+and ERR_FLAGS bit 4 always reads zero.
 
 11. Records
 ===========
@@ -976,7 +986,8 @@ Requests that meet on one resource resolve as follows.
    * - swap request or finished pass during a job
      - swap after the job ends, the next job waits for it
    * - capture in the cycle the timeout expires
-     - the repetition completes, unless a guard error is seen or pending
+     - the repetition completes only if it meets the completion rule of
+       section 6.3
    * - guard error and expiry or abort in one cycle, or in the cycle of the
        discard or the retry
      - the job ends as by the expiry or abort, with no retry

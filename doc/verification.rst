@@ -96,8 +96,8 @@ declares it.
      - the measurement is kept and the job ends aborted
 
 A measurement carries a coarse error when a line's main-domain rise is seen in
-a cycle from A-4 to R+8 of a phase-shifted reset (A is the cycle after the
-assertion, R the third cycle after the release), or within 10 cycles after
+a cycle from A-4 to B+8 of a phase-shifted reset (A is the cycle after the
+assertion, B the third cycle after the release), or within 10 cycles after
 PREADY first rises after a main reset. The range rules of section 9.1 are
 applied as written: the interval is taken modulo 2^42, a femtosecond value
 that does not fit 48 bits is reported as zero, and in modes 5 and 6 the high
