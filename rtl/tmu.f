@@ -8,6 +8,7 @@ rtl/cells/tmu_ram_1r1w.sv
 rtl/regs/tmu_job_queue.sv
 rtl/regs/tmu_regfile.sv
 rtl/seq/tmu_line_ctrl.sv
+rtl/seq/tmu_edge_slots.sv
 rtl/seq/tmu_edge_seq.sv
 rtl/fine/tmu_therm_decoder.sv
 rtl/coarse/tmu_coarse_ps.sv

@@ -16,7 +16,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DEDGE_SEQ_CHECK_TIMEOUT_W=4 -DEDGE_SEQ_CHECK_REPS_W=2 -I. --top tmu_edge_seq_formal tmu_pkg.sv tmu_line_ctrl.sv tmu_edge_seq.sv tmu_edge_seq_progress.sv tmu_edge_seq_bind.sv tmu_edge_seq_formal.sv
+read_slang -DFORMAL -DSYNTHESIS -DEDGE_SEQ_CHECK_TIMEOUT_W=4 -DEDGE_SEQ_CHECK_REPS_W=2 -I. --top tmu_edge_seq_formal tmu_pkg.sv tmu_line_ctrl.sv tmu_edge_slots.sv tmu_edge_seq.sv tmu_edge_seq_progress.sv tmu_edge_seq_bind.sv tmu_edge_seq_formal.sv
 prep -top tmu_edge_seq_formal
 async2sync
 opt_clean
@@ -25,6 +25,7 @@ opt_clean
 rtl/pkg/tmu_pkg.sv
 rtl/pkg/tmu_assert.svh
 rtl/seq/tmu_line_ctrl.sv
+rtl/seq/tmu_edge_slots.sv
 rtl/seq/tmu_edge_seq.sv
 dv/formal/edge_seq/tmu_edge_seq_progress.sv
 dv/formal/edge_seq/tmu_edge_seq_bind.sv

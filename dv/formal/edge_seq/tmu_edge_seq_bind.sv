@@ -2,6 +2,10 @@
 // tmu_edge_seq_bind.sv : binds the progress checks into every sequencer
 // ============================================================================
 
+// EDGE_W is the width of one slot edge record of tmu_edge_slots. It is spelled
+// out from the package widths because Verilator cannot size a bind parameter
+// from a signal inside a child instance.
+
 // The proof narrows the copied timeout and repetition count to keep the
 // budget multiplier small. Simulation keeps the full widths.
 `ifndef EDGE_SEQ_CHECK_TIMEOUT_W
@@ -17,8 +21,8 @@ bind tmu_edge_seq tmu_edge_seq_progress #(
   .DELAY_W        (DELAY_W),
   .SLOT_W         (SLOT_W),
   .NUM_SLOTS      (NUM_SLOTS),
-  .EDGE_W         ($bits(slot_edge_t)),
-  .CNT_STAGES     (CNT_STAGES)
+  .EDGE_W         (5 + tmu_pkg::COUNT_W + 2 + tmu_pkg::SPAN_W + 2 * tmu_pkg::STAMP_W + 1),
+  .CNT_STAGES     (tmu_pkg::DEC_LAT - 1)
 ) u_progress (
   .clk_i(clk_i),
   .rst_ni(rst_ni),
@@ -49,20 +53,20 @@ bind tmu_edge_seq tmu_edge_seq_progress #(
   .delay_i(delay_q),
   .cur_slot_i(cur_slot_q),
   .alloc_slot_i(alloc_slot_q),
-  .emit_slot_i(emit_slot_q),
+  .emit_slot_i(u_slots.emit_slot_q),
   .used_i(used),
   .line_state_i({
     g_line[2].u_line_ctrl.state_q, g_line[1].u_line_ctrl.state_q, g_line[0].u_line_ctrl.state_q
   }),
   .captured_i(captured_cur),
   .chained_i(chained),
-  .slot_busy_i(slot_busy_q),
-  .slot_done_i(slot_done_q),
-  .edge_i(edge_q),
-  .match_pend_i(match_pend_q),
-  .match_slot_i(match_slot_q),
-  .cnt_valid_i(cnt_valid_q),
-  .cnt_slot_i(cnt_slot_q),
-  .pair_valid_i(pair_pipe_valid_q),
-  .pair_slot_i(pair_pipe_slot_q)
+  .slot_busy_i(u_slots.slot_busy_q),
+  .slot_done_i(u_slots.slot_done_q),
+  .edge_i(u_slots.edge_q),
+  .match_pend_i(u_slots.match_pend_q),
+  .match_slot_i(u_slots.match_slot_q),
+  .cnt_valid_i(u_slots.cnt_valid_q),
+  .cnt_slot_i(u_slots.cnt_slot_q),
+  .pair_valid_i(u_slots.pair_pipe_valid_q),
+  .pair_slot_i(u_slots.pair_pipe_slot_q)
 );

@@ -2,7 +2,7 @@
 # unit.mk : edge sequencer unit test
 # ============================================================================
 
-SEQ_TB_SRCS := rtl/pkg/tmu_pkg.sv rtl/seq/tmu_line_ctrl.sv rtl/seq/tmu_edge_seq.sv \
+SEQ_TB_SRCS := rtl/pkg/tmu_pkg.sv rtl/seq/tmu_line_ctrl.sv rtl/seq/tmu_edge_slots.sv rtl/seq/tmu_edge_seq.sv \
                dv/unit/edge_seq/tb_edge_seq.sv
 
 UNIT_TESTS += test-edge-seq
