@@ -100,6 +100,11 @@ module tmu_edge_seq
   logic       [LINE_IDX_W-1:0]             end_edge_d;
   logic                                    end_credit_q;
   logic                                    end_credit_d;
+  logic                                    guard_q;
+  logic                                    guard_d;
+  logic                                    retry_pend_q;
+  logic       [    REPS_W-1:0]             retries_q;
+  logic       [    REPS_W-1:0]             retries_d;
   logic       [  CREDIT_W-1:0]             credit_q;
   logic       [    BANK_W-1:0]             bank_q;
   logic       [    SLOT_W-1:0]             cur_slot_q;
@@ -149,16 +154,17 @@ module tmu_edge_seq
   logic [NUM_LINES-1:0] line_arm;
   logic [NUM_LINES-1:0] line_permit;
   logic [NUM_LINES-1:0] line_clear;
-  // Only line 0 gates a release, the other open flags stay unused
+  // Only line 0 gates a release, and only the checks read the releases
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LINES-1:0] line_open;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINES-1:0] line_release;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LINES-1:0] capture;
   logic [NUM_LINES-1:0] guard_window;
   logic [NUM_LINES-1:0] guard_arm;
+  logic [NUM_LINES-1:0] window_open;
   logic                 cal_open;
-  logic                 end_now;
+  logic                 line_kill;
   logic [NUM_LINES-1:0] rise_mask;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
@@ -166,7 +172,7 @@ module tmu_edge_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cal_open_i    (cal_open),
-      .kill_i        (end_now),
+      .kill_i        (line_kill),
       .arm_i         (line_arm[line]),
       .chained_i     (chained[line]),
       .same_source_i (same_source[line]),
@@ -181,7 +187,8 @@ module tmu_edge_seq
       .release_o     (line_release[line]),
       .capture_o     (capture[line]),
       .guard_window_o(guard_window[line]),
-      .guard_arm_o   (guard_arm[line])
+      .guard_arm_o   (guard_arm[line]),
+      .window_open_o (window_open[line])
     );
   end
 
@@ -198,6 +205,10 @@ module tmu_edge_seq
   logic                  expire_trig;
   logic                  abort_eff;
   logic                  kill_slot;
+  logic                  end_now;
+  logic                  guard_seen;
+  logic                  retry_now;
+  logic                  retry_arm;
   logic                  rep_arm;
   logic                  trigger_take;
   logic                  end_emit;
@@ -205,9 +216,15 @@ module tmu_edge_seq
   logic                  pop;
   logic [LINE_IDX_W-1:0] missing_line;
 
-  assign discard_now = together && rep_active_q && lead_run_q && (lead_left_q == '0);
+  assign guard_seen = |(guard_window | guard_arm);
+  assign discard_now = together && rep_active_q && lead_run_q && (lead_left_q == '0) && !guard_q;
   assign captured_all = (captured_cur | capture) & ~{1'b0, discard_now, 1'b0};
-  assign complete_now = rep_active_q && (&(captured_all | ~used)) && !discard_now;
+
+  // A line that raises a settling or arm-cycle guard has not captured yet, so
+  // only the release windows are checked here. That keeps the arm path, which
+  // depends on the end of the job, out of the completion.
+  assign complete_now = rep_active_q && (&(captured_all | ~used)) && !discard_now && !guard_q
+                      && !(|guard_window) && !(|window_open);
   assign last_rep = (reps_done_q + 1'b1) == job_q.reps;
 
   assign expire = timer_run_q && (timer_q == '0);
@@ -222,6 +239,12 @@ module tmu_edge_seq
 
   assign end_now = abort_eff || expire_edge || expire_trig;
   assign kill_slot = end_now && rep_active_q && !complete_now;
+
+  // Guard retry, discard in the cycle after the guard and arm in the next
+  assign guard_d = rep_active_q && guard_seen && !guard_q && !end_now;
+  assign retry_now = rep_active_q && guard_q && !end_now;
+  assign retry_arm = retry_pend_q && !end_now;
+  assign line_kill = end_now || retry_now;
   assign rep_arm = (state_q == JOB_RUN) && arm_pend_q && (credit_q != '0) && !abort_i;
 
   always_comb begin
@@ -234,10 +257,11 @@ module tmu_edge_seq
   end
 
   // Arms and release order
-  assign line_arm[0] = rep_arm;
+  assign line_arm[0] = rep_arm || retry_arm;
   assign line_arm[1] = !end_now && ((together && (rep_arm || discard_now))
-                                    || (!together && capture[0]));
-  assign line_arm[2] = !end_now && ratio && capture[1];
+                                    || (together && retry_pend_q)
+                                    || (!together && capture[0] && !guard_q));
+  assign line_arm[2] = !end_now && ratio && capture[1] && !guard_q;
 
   assign line_permit[0] = 1'b1;
   // In the arm cycle the current slot is still the previous repetition's,
@@ -265,6 +289,7 @@ module tmu_edge_seq
     end_code_d   = end_code_q;
     end_edge_d   = end_edge_q;
     end_credit_d = end_credit_q;
+    retries_d    = retries_q;
     cur_slot_d   = cur_slot_q;
     alloc_slot_d = alloc_slot_q;
 
@@ -311,6 +336,14 @@ module tmu_edge_seq
       end
     end
 
+    // Discarded attempt, the summary count saturates
+    if (retry_now) begin
+      lead_run_d = 1'b0;
+      if (retries_q != '1) begin
+        retries_d = retries_q + 1'b1;
+      end
+    end
+
     unique case (state_q)
       JOB_IDLE: begin
         if (pop) begin
@@ -319,6 +352,7 @@ module tmu_edge_seq
           rep_active_d = 1'b0;
           end_credit_d = 1'b0;
           end_edge_d   = '0;
+          retries_d    = '0;
           delay_d      = DELAY_W'(SETTLE_CYCLES);
           timer_d      = head_job_i.timeout - 1'b1;
           timer_run_d  = head_job_i.trig_wait;
@@ -405,6 +439,9 @@ module tmu_edge_seq
       end_code_q   <= ERR_NONE;
       end_edge_q   <= '0;
       end_credit_q <= 1'b0;
+      guard_q      <= 1'b0;
+      retry_pend_q <= 1'b0;
+      retries_q    <= '0;
       cur_slot_q   <= '0;
       alloc_slot_q <= '0;
     end else begin
@@ -420,6 +457,9 @@ module tmu_edge_seq
       end_code_q   <= end_code_d;
       end_edge_q   <= end_edge_d;
       end_credit_q <= end_credit_d;
+      guard_q      <= guard_d;
+      retry_pend_q <= retry_now;
+      retries_q    <= retries_d;
       cur_slot_q   <= cur_slot_d;
       alloc_slot_q <= alloc_slot_d;
       if (pop) begin
@@ -463,18 +503,16 @@ module tmu_edge_seq
     .reps_done_i    (reps_done_q),
     .end_code_i     (end_code_q),
     .end_edge_i     (end_edge_q),
+    .retries_i      (retries_q),
     .cur_slot_i     (cur_slot_q),
-    .next_slot_i    (cur_slot_d),
     .alloc_slot_i   (alloc_slot_q),
     .rep_arm_i      (rep_arm),
     .complete_i     (complete_now),
     .kill_i         (kill_slot),
+    .retry_i        (retry_now),
     .stale_discard_i(discard_now),
     .end_emit_i     (end_emit),
     .capture_i      (capture),
-    .release_i      (line_release),
-    .guard_window_i (guard_window),
-    .guard_arm_i    (guard_arm),
     .rise_i         (rise_i),
     .dec_count_i    (dec_count_i),
     .dec_nonmono_i  (dec_nonmono_i),
@@ -579,6 +617,13 @@ module tmu_edge_seq
   `TMU_ASSERT(a_release_order, together && line_release[1] |-> line_open[0] || captured_cur[0],
               clk_i, rst_ni)
   `TMU_ASSERT(a_capture_in_rep, |capture |-> rep_active_q, clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_no_credit, retry_now || retry_arm |-> !credit_take, clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_same_rep, retry_now |=> (reps_done_q == $past(reps_done_q)) && rep_active_q,
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_arm_no_capture, retry_pend_q |-> (capture == '0), clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_in_rep, guard_q || retry_pend_q |-> rep_active_q && (state_q == JOB_RUN),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_guard_arm_uncaptured, |guard_arm |-> !(&(captured_all | ~used)), clk_i, rst_ni)
   `TMU_ASSERT(a_grant_idle, cal_grant_o |-> (state_q == JOB_IDLE) && (&osc_q) && (line_clear == '0),
               clk_i, rst_ni)
   `TMU_ASSERT(a_lines_clear_in_job, (state_q != JOB_IDLE) |-> (osc_q == '0), clk_i, rst_ni)
@@ -587,6 +632,10 @@ module tmu_edge_seq
   `TMU_COVER(c_missing_edge, expire_edge, clk_i, rst_ni)
   `TMU_COVER(c_missing_trigger, expire_trig, clk_i, rst_ni)
   `TMU_COVER(c_guard, |(guard_window | guard_arm), clk_i, rst_ni)
+  `TMU_COVER(c_retry, retry_arm, clk_i, rst_ni)
+  `TMU_COVER(c_retry_expire, retry_pend_q && expire_edge, clk_i, rst_ni)
+  `TMU_COVER(c_retry_abort, (guard_q || retry_pend_q) && abort_eff, clk_i, rst_ni)
+  `TMU_COVER(c_retry_credit_stall, retry_arm && (credit_q == '0), clk_i, rst_ni)
   `TMU_COVER(c_stale_stop_start, discard_now && capture[0], clk_i, rst_ni)
   `TMU_COVER(c_bank_wait, head_valid_i && (state_q == JOB_IDLE) && (bank_q == '0), clk_i, rst_ni)
   `TMU_COVER(c_cal_trigger_wait, cal_want_i && (state_q == JOB_WAIT_TRIG), clk_i, rst_ni)

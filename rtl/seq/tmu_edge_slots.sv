@@ -21,18 +21,16 @@ module tmu_edge_slots
   input  logic      [      REPS_W-1:0]              reps_done_i,
   input  tmu_err_e                                  end_code_i,
   input  logic      [  LINE_IDX_W-1:0]              end_edge_i,
+  input  logic      [      REPS_W-1:0]              retries_i,
   input  logic      [      SLOT_W-1:0]              cur_slot_i,
-  input  logic      [      SLOT_W-1:0]              next_slot_i,
   input  logic      [      SLOT_W-1:0]              alloc_slot_i,
   input  logic                                      rep_arm_i,
   input  logic                                      complete_i,
   input  logic                                      kill_i,
+  input  logic                                      retry_i,
   input  logic                                      stale_discard_i,
   input  logic                                      end_emit_i,
   input  logic      [   NUM_LINES-1:0]              capture_i,
-  input  logic      [   NUM_LINES-1:0]              release_i,
-  input  logic      [   NUM_LINES-1:0]              guard_window_i,
-  input  logic      [   NUM_LINES-1:0]              guard_arm_i,
   input  logic      [   NUM_LINES-1:0]              rise_i,
   input  logic      [   NUM_LINES-1:0][COUNT_W-1:0] dec_count_i,
   input  logic      [   NUM_LINES-1:0]              dec_nonmono_i,
@@ -64,7 +62,6 @@ module tmu_edge_slots
     logic               count_done;
     logic               pair_done;
     logic               rise_ok;
-    logic               guard;
     logic [COUNT_W-1:0] count;
     logic               nonmono;
     logic               overrun;
@@ -99,9 +96,9 @@ module tmu_edge_slots
   logic       [NUM_LINES-1:0]                             rise_prev_q;
   logic       [NUM_LINES-1:0]                             match_pend_q;
   logic       [NUM_LINES-1:0]                             match_pend_d;
+  logic       [NUM_LINES-1:0]                             retry_mask_q;
   logic       [NUM_LINES-1:0][    SLOT_W-1:0]             match_slot_q;
   logic       [NUM_LINES-1:0][    SLOT_W-1:0]             match_slot_d;
-  logic       [NUM_LINES-1:0][    SLOT_W-1:0]             window_slot_q;
   logic       [NUM_LINES-1:0][CNT_STAGES-1:0]             cnt_valid_q;
   logic       [NUM_LINES-1:0][CNT_STAGES-1:0]             cnt_valid_d;
   logic       [NUM_LINES-1:0][CNT_STAGES-1:0][SLOT_W-1:0] cnt_slot_q;
@@ -115,7 +112,9 @@ module tmu_edge_slots
     assign captured_o[line] = edge_q[cur_slot_i][line].captured;
   end
 
-  assign rise_mask_o = match_pend_q;
+  // A capture dropped by a retry still owns the rise of the next cycle, which
+  // is the arm cycle of the retry.
+  assign rise_mask_o = match_pend_q | retry_mask_q;
 
   // ==========================================================================
   // Rise matching and stamp pipes
@@ -128,7 +127,7 @@ module tmu_edge_slots
   logic [NUM_LINES-1:0]             pair_out;
 
   function automatic logic dropped(input int unsigned line, input logic [SLOT_W-1:0] slot);
-    return (slot == cur_slot_i) && (kill_i || (stale_discard_i && (line == 1)));
+    return (slot == cur_slot_i) && (kill_i || retry_i || (stale_discard_i && (line == 1)));
   endfunction
 
   always_comb begin
@@ -202,7 +201,7 @@ module tmu_edge_slots
       rise_prev_q       <= '0;
       match_pend_q      <= '0;
       match_slot_q      <= '0;
-      window_slot_q     <= '0;
+      retry_mask_q      <= '0;
       cnt_valid_q       <= '0;
       cnt_slot_q        <= '0;
       pair_pipe_valid_q <= '0;
@@ -215,11 +214,7 @@ module tmu_edge_slots
       cnt_slot_q        <= cnt_slot_d;
       pair_pipe_valid_q <= pair_pipe_valid_d;
       pair_pipe_slot_q  <= pair_pipe_slot_d;
-      for (int line = 0; line < NUM_LINES; line++) begin
-        if (release_i[line]) begin
-          window_slot_q[line] <= next_slot_i;
-        end
-      end
+      retry_mask_q      <= retry_i ? capture_i : '0;
     end
   end
 
@@ -327,11 +322,6 @@ module tmu_edge_slots
           edge_d[s][line].pair_ok    = pair_valid_i[line] && pair_ok_i[line];
         end
 
-        // Guard errors
-        if ((guard_window_i[line] && (window_slot_q[line] == slot_id))
-            || (guard_arm_i[line] && (cur_slot_i == slot_id))) begin
-          edge_d[s][line].guard = 1'b1;
-        end
       end
 
       // Stale stop
@@ -346,6 +336,13 @@ module tmu_edge_slots
       if (kill_i && (cur_slot_i == slot_id)) begin
         slot_busy_d[s]  = 1'b0;
         slot_first_d[s] = 1'b0;
+        edge_d[s]       = '0;
+      end
+
+      // Discarded attempt, the slot keeps its repetition
+      if (retry_i && (cur_slot_i == slot_id)) begin
+        slot_first_d[s] = 1'b0;
+        slot_clock_d[s] = '0;
         edge_d[s]       = '0;
       end
 
@@ -411,7 +408,6 @@ module tmu_edge_slots
           token.edges[line].stamp_main = edge_q[emit_slot_q][line].stamp_main;
           token.edges[line].stamp_ps = edge_q[emit_slot_q][line].stamp_ps;
           token.edges[line].pair_ok = edge_q[emit_slot_q][line].pair_ok;
-          token.flags.guard = token.flags.guard | edge_q[emit_slot_q][line].guard;
           token.flags.coarse = token.flags.coarse | !edge_q[emit_slot_q][line].rise_ok;
           token.flags.range = token.flags.range | (edge_q[emit_slot_q][line].span == SPAN_MAX);
         end
@@ -421,6 +417,7 @@ module tmu_edge_slots
       token.rep        = reps_done_i;
       token.end_code   = end_code_i;
       token.end_edge   = end_edge_i;
+      token.retries    = retries_i;
     end
   end
 
@@ -444,6 +441,24 @@ module tmu_edge_slots
   // ==========================================================================
 `ifndef SYNTHESIS
   logic [REPS_W-1:0] last_rep_q;
+  logic              retry_q;
+  logic [SLOT_W-1:0] retry_slot_q;
+  logic [REPS_W-1:0] retry_rep_q;
+
+  // Slot and repetition of the last discarded attempt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q      <= 1'b0;
+      retry_slot_q <= '0;
+      retry_rep_q  <= '0;
+    end else begin
+      retry_q <= retry_i;
+      if (retry_i) begin
+        retry_slot_q <= cur_slot_i;
+        retry_rep_q  <= slot_rep_q[cur_slot_i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,6 +476,13 @@ module tmu_edge_slots
   `TMU_ASSERT(a_rep_order, meas_valid_q && !meas_q.end_of_job |-> meas_q.rep == last_rep_q + 1'b1,
               clk_i, rst_ni)
   `TMU_ASSERT(a_end_after_slots, end_emit_i |-> (slot_busy_q == '0), clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_open_slot, retry_i |-> slot_busy_q[cur_slot_i] && !slot_done_q[cur_slot_i],
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_retry_same_rep,
+              retry_q |-> slot_busy_q[retry_slot_q] && (slot_rep_q[retry_slot_q] == retry_rep_q),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_meas_no_guard, meas_valid_q && !meas_q.end_of_job |-> !meas_q.flags.guard, clk_i,
+              rst_ni)
   `TMU_ASSERT_INIT(a_pair_lat, PAIR_LAT >= 2)
   `TMU_ASSERT_INIT(a_dec_lat, DEC_LAT >= 2)
   `TMU_ASSERT_INIT(a_coarse_w, COARSE_W <= STAMP_W)

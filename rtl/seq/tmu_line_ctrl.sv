@@ -25,7 +25,8 @@ module tmu_line_ctrl
   output logic             release_o,
   output logic             capture_o,
   output logic             guard_window_o,
-  output logic             guard_arm_o
+  output logic             guard_arm_o,
+  output logic             window_open_o
 );
 
   // ==========================================================================
@@ -189,6 +190,11 @@ module tmu_line_ctrl
   assign clear_o = clear_q;
   assign open_o  = (state_q == LINE_OPEN);
 
+  // Release window still open in the next cycle. A window that opens with a
+  // release in this cycle is left out, because the sequencer completes a
+  // repetition on this output and a releasing line has not captured.
+  assign window_open_o = (window_q > WINDOW_W'(1));
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -215,6 +221,7 @@ module tmu_line_ctrl
   `TMU_ASSERT(a_cal_only_idle, cal_open_i |-> (state_q == LINE_IDLE) && !arm_i, clk_i, rst_ni)
   `TMU_ASSERT(a_open_means_clear_low, (state_q == LINE_OPEN) |-> !clear_q, clk_i, rst_ni)
   `TMU_ASSERT(a_ordinal_nonzero, arm_i |-> (ordinal_i != '0), clk_i, rst_ni)
+  `TMU_ASSERT(a_window_open, window_open_o && !kill_i |=> (window_q != '0), clk_i, rst_ni)
   `TMU_ASSERT_INIT(a_settle_cycles, SETTLE_CYCLES >= 2)
 
   `TMU_COVER(c_guard_settle, settling && rise_counted && !(arm_i ? same_source_i : allow_q), clk_i, rst_ni)

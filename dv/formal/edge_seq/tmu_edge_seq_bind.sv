@@ -2,9 +2,11 @@
 // tmu_edge_seq_bind.sv : binds the progress checks into every sequencer
 // ============================================================================
 
-// EDGE_W is the width of one slot edge record of tmu_edge_slots. It is spelled
-// out from the package widths because Verilator cannot size a bind parameter
-// from a signal inside a child instance.
+// EDGE_W is the width of one slot edge record of tmu_edge_slots (four flags,
+// count, two code flags, span, two stamps and pair flag). It is spelled out
+// from the package widths because Verilator cannot size a bind parameter from
+// a signal inside a child instance. A wrong width shifts the flags that the
+// slot lemma reads, so it fails rather than passes.
 
 // The proof narrows the copied timeout and repetition count to keep the
 // budget multiplier small. Simulation keeps the full widths.
@@ -21,7 +23,7 @@ bind tmu_edge_seq tmu_edge_seq_progress #(
   .DELAY_W        (DELAY_W),
   .SLOT_W         (SLOT_W),
   .NUM_SLOTS      (NUM_SLOTS),
-  .EDGE_W         (5 + tmu_pkg::COUNT_W + 2 + tmu_pkg::SPAN_W + 2 * tmu_pkg::STAMP_W + 1),
+  .EDGE_W         (4 + tmu_pkg::COUNT_W + 2 + tmu_pkg::SPAN_W + 2 * tmu_pkg::STAMP_W + 1),
   .CNT_STAGES     (tmu_pkg::DEC_LAT - 1)
 ) u_progress (
   .clk_i(clk_i),
@@ -38,6 +40,7 @@ bind tmu_edge_seq tmu_edge_seq_progress #(
   .live_i(state_q inside {JOB_SETTLE, JOB_WAIT_TRIG, JOB_TRIG_DELAY, JOB_RUN}),
   .drain_i(state_q == JOB_DRAIN),
   .rep_arm_i(rep_arm),
+  .retry_arm_i(retry_arm),
   .arm_pend_i(arm_pend_q),
   .rep_active_i(rep_active_q),
   .complete_i(complete_now),

@@ -30,6 +30,7 @@ module tmu_edge_seq_progress
   input logic                                                  live_i,
   input logic                                                  drain_i,
   input logic                                                  rep_arm_i,
+  input logic                                                  retry_arm_i,
   input logic                                                  arm_pend_i,
   input logic                                                  rep_active_i,
   input logic                                                  complete_i,
@@ -114,6 +115,7 @@ module tmu_edge_seq_progress
   logic             credit_stall;
   logic             trig_waiting;
   logic             end_emit_q;
+  logic             retried_q;
 
   function automatic logic [AGE_W-1:0] age_inc(input logic [AGE_W-1:0] age);
     return (age == AGE_MAX) ? AGE_MAX : age + 1'b1;
@@ -130,6 +132,7 @@ module tmu_edge_seq_progress
       job_age_q   <= '0;
       drain_age_q <= '0;
       end_emit_q  <= 1'b0;
+      retried_q   <= 1'b0;
     end else begin
       // Repetition, counted from its arm cycle
       rep_open_q <= rep_arm_i || (rep_open_q && !complete_i && !end_now_i);
@@ -153,6 +156,13 @@ module tmu_edge_seq_progress
       // Earlier cycles of the same drain
       drain_age_q <= drain_i ? age_inc(drain_age_q) : '0;
       end_emit_q  <= end_emit_i;
+
+      // Repetition armed again after a guard
+      if (rep_arm_i) begin
+        retried_q <= 1'b0;
+      end else if (retry_arm_i) begin
+        retried_q <= 1'b1;
+      end
     end
   end
 
@@ -348,6 +358,12 @@ module tmu_edge_seq_progress
                                    && (drain_age_q == AGE_W'(DRAIN_CYCLES - 1)));
   c_credit_stall :
   cover property (@(posedge clk_i) rst_ni && credit_stall && (reps_q == 2));
+  // A retried repetition still completes in the expiry cycle of its first arm
+  c_retry_capture_at_expiry :
+  cover property (@(posedge clk_i) rst_ni && rep_open_q && retried_q && complete_i
+                                   && (rep_age_q == AGE_W'(timeout_q)) && (timeout_q > 8));
+  c_retry_expired :
+  cover property (@(posedge clk_i) rst_ni && expire_edge_i && retried_q);
 `else
   `TMU_ASSERT(a_rep_tracked, rep_open_q == rep_active_i, clk_i, rst_ni)
   `TMU_ASSERT(a_rep_within_timeout, rep_open_q |-> rep_age_q <= AGE_W'(timeout_q), clk_i, rst_ni)
@@ -388,6 +404,7 @@ module tmu_edge_seq_progress
   `TMU_COVER(c_rep_expired, expire_edge_i, clk_i, rst_ni)
   `TMU_COVER(c_trig_expired, expire_trig_i, clk_i, rst_ni)
   `TMU_COVER(c_credit_stall, credit_stall, clk_i, rst_ni)
+  `TMU_COVER(c_retry_expired, expire_edge_i && retried_q, clk_i, rst_ni)
 `endif
 
 endmodule

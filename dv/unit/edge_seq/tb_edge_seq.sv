@@ -394,6 +394,7 @@ module tb_edge_seq;
     bit       check_edges;
     bit       guard;
     bit       coarse;
+    int       retries;
   } exp_t;
 
   exp_t exp_q[$];
@@ -440,11 +441,12 @@ module tb_edge_seq;
     e.check_edges = check;
     e.guard       = guard;
     e.coarse      = coarse;
+    e.retries     = 0;
     return e;
   endfunction
 
   function automatic exp_t end_exp(input int rep, input tmu_job_t job, input tmu_err_e code,
-                                   input int end_edge);
+                                   input int end_edge, input int retries = 0);
     /*verilator no_inline_task*/
     exp_t e;
     e.is_end      = 1'b1;
@@ -460,6 +462,7 @@ module tb_edge_seq;
     e.tag         = int'(job.tag);
     e.code        = code;
     e.end_edge    = end_edge;
+    e.retries     = retries;
     return e;
   endfunction
 
@@ -476,6 +479,9 @@ module tb_edge_seq;
     if (int'(m.mode) != e.mode)
       fail($sformatf("%s: mode %0d, expected %0d", where, m.mode, e.mode));
     if (int'(m.tag) != e.tag) fail($sformatf("%s: tag %0d, expected %0d", where, m.tag, e.tag));
+    if (int'(m.retries) != e.retries) begin
+      fail($sformatf("%s: retries %0d, expected %0d", where, m.retries, e.retries));
+    end
     if (m.report != 1'b1 || m.hist_shift != 6'd3) fail($sformatf("%s: report or shift", where));
     if (e.is_end) begin
       if (m.end_code != e.code) begin
@@ -820,24 +826,23 @@ module tb_edge_seq;
     finish_scenario("stale_stop_discarded", 400);
   endtask
 
-  // Stop edge inside the settling window of a chained line
+  // Stop edge inside the settling window of a chained line. Where every
+  // attempt meets a guard, the retries run until the timeout.
   task automatic sc_settle_guard();
     job = mk_job(MODE_WIDTH, 14, 0, 1, 14, 1, 1, 1, 0, 400, 0, 8'h90);
     start_job(job, p);
     b = real'(p);
     add_clock(14, b + 20.5, 40, 3, 3);
-    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
-    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
-    finish_scenario("settle_guard_same_channel_short_pulse", 400);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 0, 3));
+    finish_scenario("settle_guard_same_channel_short_pulse", 600);
 
     job = mk_job(MODE_PERIOD, 15, 0, 1, 1, 0, 1, 1, 0, 400, 0, 8'h91);
     start_job(job, p);
     b = real'(p);
     add_clock(15, b + 20.5, 40, 10, 3);
     add_clock(1, b + 22.8, 40, 10, 3);
-    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
-    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
-    finish_scenario("settle_guard_other_channel", 400);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 0, 3));
+    finish_scenario("settle_guard_other_channel", 600);
 
     // Second rise of the same source inside the settling window
     job = mk_job(MODE_PERIOD, 12, 0, 1, 12, 0, 1, 1, 0, 400, 0, 8'h92);
@@ -847,8 +852,8 @@ module tb_edge_seq;
     add_pulse(12, b + 22.9, b + 23.6);
     add_pulse(12, b + 40.5, b + 45.5);
     add_pulse(12, b + 60.5, b + 65.5);
-    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
-    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
+    exp_q.push_back(meas_exp(1, job, at(b + 40.5), at(b + 60.5), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
     finish_scenario("settle_second_rise_guard", 400);
 
     // Rise of another source in the arm cycle of the chained line
@@ -858,9 +863,8 @@ module tb_edge_seq;
     add_pulse(11, b + 10.5, b + 20.7);
     add_pulse(13, b + 20.5, b + 27.5);
     add_pulse(11, b + 30.5, b + 47.5);
-    exp_q.push_back(meas_exp(1, job, 0, 0, 0, 1, 0, 0));
-    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
-    finish_scenario("chained_arm_cycle_rise_guard", 400);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 0, 1));
+    finish_scenario("chained_arm_cycle_rise_guard", 600);
   endtask
 
   task automatic sc_missing_edge();
@@ -1062,16 +1066,16 @@ module tb_edge_seq;
     exp_q.push_back(end_exp(3, job, ERR_NONE, 0));
     finish_scenario("duty_20mhz_9T", 400);
 
-    // Low 3.8T before the edge gives a guard error
+    // Low 3.8T before the edge gives a guard error, and no start edge follows
+    // for the retry
     job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 400, 0, 8'hE3);
     start_job(job, p);
     b = real'(p);
     add_pulse(2, b + 2.5, b + 25.5);
     add_pulse(2, b + 29.3, b + 39.5);
     add_pulse(3, b + 40.6, b + 50);
-    exp_q.push_back(meas_exp(1, job, at(b + 29.3), at(b + 40.6), 0, 1, 0, 1));
-    exp_q.push_back(end_exp(1, job, ERR_NONE, 0));
-    finish_scenario("short_low_guard", 400);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 0, 1));
+    finish_scenario("short_low_guard", 600);
   endtask
 
   task automatic sc_span();
@@ -1192,6 +1196,216 @@ module tb_edge_seq;
     end
   endtask
 
+  // ==========================================================================
+  // Retries of guard-flagged attempts
+  // ==========================================================================
+  // A job without TRIG_WAIT that leaves the queue in p arms in a = p+5. Line 0
+  // on a low level releases in R = p+6, and a rise seen in cycle n comes from
+  // an edge between n-2 and n-1. A guard in g discards the attempt in g+1 and
+  // arms it again in g+2.
+
+  // First start rise in each cycle of line 0's release window
+  task automatic sc_retry_window();
+    int release_again;
+    for (int k = 0; k < 4; k++) begin
+      job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 2, 0, 400, 0, 8'h24 + k);
+      start_job(job, p);
+      b = real'(p);
+      add_pulse(2, b + 4.5 + k, b + 7.5 + k);
+      add_pulse(2, b + 20.3, b + 35.3);
+      add_pulse(2, b + 60.3, b + 75.3);
+      add_pulse(3, b + 25.7, b + 40.7);
+      add_pulse(3, b + 65.7, b + 80.7);
+      exp_q.push_back(meas_exp(1, job, at(b + 20.3), at(b + 25.7), 0, 0, 0, 1));
+      exp_q.push_back(meas_exp(2, job, at(b + 60.3), at(b + 65.7), 0, 0, 0, 1));
+      exp_q.push_back(end_exp(2, job, ERR_NONE, 0, 1));
+
+      // Release in R, then again after the retry once the pulse has ended
+      release_again = -1;
+      while (cyc < p + 6) @(negedge clk);
+      if (line_clear[0]) fail($sformatf("retry R+%0d: line 0 not released in p+6", k));
+      while (cyc < p + 8 + k) @(negedge clk);
+      while (cyc < p + 20) begin
+        @(negedge clk);
+        if (!line_clear[0] && release_again < 0) release_again = cyc;
+      end
+      if (release_again != p + 10 + k) begin
+        fail($sformatf("retry R+%0d: line 0 released again in p+%0d, expected p+%0d", k,
+                       release_again - p, 10 + k));
+      end
+      finish_scenario($sformatf("retry_start_rise_R%0d", k), 400);
+    end
+  endtask
+
+  // Guard on the stop line in mode 2, released in p+7
+  task automatic sc_retry_stop();
+    job = mk_job(MODE_PROP, 4, 0, 1, 5, 0, 1, 1, 0, 400, 0, 8'h28);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(4, b + 20.3, b + 35.3);
+    add_pulse(5, b + 6.5, b + 8.5);
+    add_pulse(5, b + 25.7, b + 40.7);
+    exp_q.push_back(meas_exp(1, job, at(b + 20.3), at(b + 25.7), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
+    finish_scenario("retry_stop_guard_mode2", 400);
+  endtask
+
+  // The start of ordinal 2 is captured in g+1 and its rise is seen in g+2, so
+  // the retry must not count that rise. Line 0 counts the rise of 10.3 and
+  // releases in p+16, line 1 in p+17, and the stop rise of 17.5 in p+19 is g.
+  task automatic sc_retry_rise_mask();
+    cap_t cap;
+    job = mk_job(MODE_PROP, 4, 0, 2, 5, 0, 1, 1, 0, 400, 0, 8'h29);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(4, b + 10.3, b + 13.3);
+    add_pulse(4, b + 18.3, b + 21.3);
+    add_pulse(4, b + 30.3, b + 33.3);
+    add_pulse(4, b + 45.3, b + 50);
+    add_pulse(5, b + 17.5, b + 19.5);
+    add_pulse(5, b + 50.7, b + 55);
+    cap = model_capture(at(b + 18.3));
+    if (cap.c != p + 20) fail("retry rise mask: start capture not in g+1");
+    force_low_edge[0].push_back(cap.r - 1);
+    exp_q.push_back(meas_exp(1, job, at(b + 45.3), at(b + 50.7), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
+    finish_scenario("retry_rise_of_dropped_capture", 400);
+  endtask
+
+  // Every line has captured in p+11, but the stop rise is seen only in p+12,
+  // the last cycle of the stop window. Line 0 releases in p+6 and captures in
+  // p+10, line 1 releases in p+9 once the stop is low and captures in p+11.
+  task automatic sc_retry_window_end();
+    cap_t cap;
+    job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 400, 0, 8'h2F);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(2, b + 8.5, b + 10.5);
+    add_pulse(2, b + 20.3, b + 35.3);
+    add_pulse(3, b + 2, b + 6.5);
+    add_pulse(3, b + 9.5, b + 11.5);
+    add_pulse(3, b + 25.7, b + 40.7);
+    cap = model_capture(at(b + 9.5));
+    if (cap.c != p + 11) fail("retry window end: stop capture not in p+11");
+    force_low_edge[1].push_back(cap.r - 1);
+    exp_q.push_back(meas_exp(1, job, at(b + 20.3), at(b + 25.7), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
+    finish_scenario("retry_rise_in_last_window_cycle", 400);
+  endtask
+
+  // Guards of chained lines, a second rise in the settling window of mode 3
+  // and a falling start edge in the release window of line 1 in mode 5
+  task automatic sc_retry_chained();
+    job = mk_job(MODE_WIDTH, 12, 0, 1, 12, 0, 1, 1, 0, 400, 0, 8'h2A);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(12, b + 20.5, b + 21.5);
+    add_pulse(12, b + 22.9, b + 23.6);
+    add_pulse(12, b + 40.5, b + 45.5);
+    add_pulse(12, b + 60.5, b + 65.5);
+    exp_q.push_back(meas_exp(1, job, at(b + 40.5), at(b + 60.5), 0, 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
+    finish_scenario("retry_settle_guard_mode3", 400);
+
+    job = mk_job(MODE_DUTY, 7, 0, 1, 0, 0, 0, 1, 0, 400, 0, 8'h2B);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(7, b + 20.5, b + 21.7);
+    add_clock(7, b + 40.3, 30, 12, 3);
+    exp_q.push_back(meas_exp(1, job, at(b + 40.3), at(b + 52.3), at(b + 70.3), 0, 0, 1));
+    exp_q.push_back(end_exp(1, job, ERR_NONE, 0, 1));
+    finish_scenario("retry_chained_window_mode5", 400);
+  endtask
+
+  // Expiry in g, g+1 and g+2 ends the job, with the discard counted only when
+  // it has happened. With the rise in R+1 line 0 captures in g+1.
+  task automatic sc_retry_expiry();
+    for (int timeout = 1; timeout <= 3; timeout++) begin
+      job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, timeout, 0, 8'h2C + timeout);
+      start_job(job, p);
+      b = real'(p);
+      add_pulse(2, b + 4.5, b + 7.5);
+      add_pulse(2, b + 20.3, b + 35.3);
+      add_pulse(3, b + 25.7, b + 40.7);
+      exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 0, (timeout == 3) ? 1 : 0));
+      finish_scenario($sformatf("retry_expiry_in_g%0d", timeout - 1), 200);
+    end
+
+    job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 3, 0, 8'h30);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(2, b + 5.5, b + 8.5);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 1, 0));
+    finish_scenario("retry_expiry_with_capture_in_g1", 200);
+
+    // The retry keeps the timer of the first arm, so the stop comes too late
+    job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 20, 0, 8'h31);
+    start_job(job, p);
+    b = real'(p);
+    add_pulse(2, b + 5.5, b + 8.5);
+    add_pulse(2, b + 20.3, b + 35.3);
+    add_pulse(3, b + 25.7, b + 40.7);
+    exp_q.push_back(end_exp(0, job, ERR_MISSING_EDGE, 1, 1));
+    finish_scenario("retry_keeps_timer", 200);
+  endtask
+
+  // Abort in g, g+1 and g+2 of a guard in R+1
+  task automatic sc_retry_abort();
+    for (int delay = 0; delay <= 2; delay++) begin
+      job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 1, 0, 400, 0, 8'h32 + delay);
+      start_job(job, p);
+      b = real'(p);
+      add_pulse(2, b + 5.5, b + 8.5);
+      add_pulse(2, b + 20.3, b + 35.3);
+      add_pulse(3, b + 25.7, b + 40.7);
+      abort_at = p + 7 + delay;
+      exp_q.push_back(end_exp(0, job, ERR_ABORTED, 0, (delay == 2) ? 1 : 0));
+      finish_scenario($sformatf("retry_abort_in_g%0d", delay), 200);
+    end
+  endtask
+
+  // Repetition 4 holds the last credit when its attempt is discarded. Start
+  // pulse 2 stays high to 14T, goes low for 2.4T and rises in R+1 of that
+  // repetition, then stays high over pulse 3. Repetition 4 measures pulse 4,
+  // and repetition 5 waits for a credit until pulse 6 has risen.
+  task automatic sc_retry_credit_stall();
+    localparam int REPS = 6;
+    localparam int MEASURED[REPS] = '{0, 1, 2, 4, 7, 8};
+    longint first;
+    longint period_fs = 50_000_000;
+    int     release_cycle;
+    credit_hold = 1'b1;
+    job         = mk_job(MODE_PROP, 0, 0, 1, 5, 0, 1, REPS, 0, 60, 0, 8'hD4);
+    start_job(job, p);
+    first = at(real'(p) + 20.37);
+    for (int k = 0; k < 10; k++) begin
+      if (k == 2) begin
+        pin_t[0].push_back(first + k * period_fs);
+        pin_t[0].push_back(first + k * period_fs + at(14));
+        pin_t[0].push_back(first + k * period_fs + at(16.4));
+        pin_t[0].push_back(first + (k + 1) * period_fs + 25_000_000);
+      end else if (k != 3) begin
+        pin_t[0].push_back(first + k * period_fs);
+        pin_t[0].push_back(first + k * period_fs + 25_000_000);
+      end
+      pin_t[5].push_back(first + k * period_fs + 19_000_000);
+      pin_t[5].push_back(first + k * period_fs + 44_000_000);
+    end
+    for (int k = 0; k < REPS; k++) begin
+      exp_q.push_back(meas_exp(k + 1, job, first + MEASURED[k] * period_fs,
+                               first + MEASURED[k] * period_fs + 19_000_000, 0, 0, 0, 1));
+    end
+    exp_q.push_back(end_exp(REPS, job, ERR_NONE, 0, 1));
+    release_cycle = int'((first + 6 * period_fs) / T_FS) + 3;
+    while (cyc < release_cycle) @(posedge clk);
+    #0.2;
+    if (got_q.size() != 4) begin
+      fail($sformatf("retry credit stall: %0d tokens before credit return", got_q.size()));
+    end
+    credit_hold = 1'b0;
+    finish_scenario("retry_during_credit_stall", 600);
+  endtask
+
   // Main reset in the middle of a job, then a job right after it
   task automatic sc_reset();
     job = mk_job(MODE_RISE, 2, 0, 1, 3, 0, 1, 5, 0, 400, 0, 8'h55);
@@ -1255,6 +1469,14 @@ module tb_edge_seq;
     sc_min_times();
     sc_span();
     sc_no_rise();
+    sc_retry_window();
+    sc_retry_stop();
+    sc_retry_rise_mask();
+    sc_retry_window_end();
+    sc_retry_chained();
+    sc_retry_expiry();
+    sc_retry_abort();
+    sc_retry_credit_stall();
     sc_reset();
 
     if (errors == 0) begin

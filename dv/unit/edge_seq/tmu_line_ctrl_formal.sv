@@ -26,6 +26,7 @@ module tmu_line_ctrl_formal
   logic capture;
   logic guard_window;
   logic guard_arm;
+  logic window_open;
 
   tmu_line_ctrl u_line_ctrl (
     .clk_i         (clk_i),
@@ -46,7 +47,8 @@ module tmu_line_ctrl_formal
     .release_o     (release_now),
     .capture_o     (capture),
     .guard_window_o(guard_window),
-    .guard_arm_o   (guard_arm)
+    .guard_arm_o   (guard_arm),
+    .window_open_o (window_open)
   );
 
   // ==========================================================================
