@@ -241,3 +241,141 @@ plan that the first implementation missed.
      - The permission ignores the previous repetition's capture in the arm
        cycle.
      - ``formal-edge-seq-order``, ``test-edge-seq-order``
+
+5. Cases of the Code Review
+===========================
+
+A review of the landed RTL, testbench and scripts found the cases below. The
+retry rule that fixes the first case changed the architecture, so it was
+reviewed on its own from the requirements and the specification alone. Those
+cases are in section 6.
+
+.. list-table:: Code review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Propagation delay, REPS = 1, start pin with a 100 ns period. The start
+       line is released in the 4 clocks before a start rise in about one job
+       in nine, and that job returns no valid result though the signal is
+       clean. A 1,000-repetition job behind a long stream stall returned fewer
+       than 1,000 valid results.
+     - serious
+     - A guard error discards the attempt and arms the repetition again,
+       within the timer of its first arm and in the assembler slot it holds.
+       The summary counts the discarded attempts (specification sections 6.4
+       and 11.2).
+     - ``guard_retry_window``, ``guard_retry_first_rep``,
+       ``backpressure_long`` (exact counts), ``test-edge-seq``
+       (``retry_*`` cases), ``formal-edge-seq``
+   * - 2
+     - The edge sequencer was 961 lines in one module, past the house limit
+       of about 600 lines of logic. The statistics unit was 746 lines.
+     - minor
+     - The repetition slots, rise matching, pipes and token forming moved to
+       ``tmu_edge_slots``, and the record packer of the statistics unit to
+       ``tmu_stats_packer``. The register file holds 338 lines of logic and
+       stays whole.
+     - ``test-edge-seq``, ``test-stats``, unchanged proofs, mutants M04, M06
+       and M25 on their moved lines
+   * - 3
+     - The coverage and synthesis report scripts were 691 and 355 lines,
+       against the requirement of a few short scripts that call the tools.
+     - minor
+     - Both were cut to short readers of the tools' own reports that keep
+       every failure they had.
+     - ``make coverage``, ``make synth``
+   * - 4
+     - The phase-shifted domain synchronized the main reset from the main
+       reset tree itself. After clock-tree and reset buffering, the tree's
+       insertion delay counts against a quarter period of setup.
+     - moderate
+     - The synchronizer takes a main-domain data flop that is reset with the
+       domain and set in the first cycle after it.
+     - ``make pnr`` (``tmu_coarse``), ``main_reset_alone``,
+       ``main_reset_mid``, ``test-coarse``
+
+6. Cases of the Retry Review
+============================
+
+The retry rule was worked through cycle by cycle against guard errors in each
+window cycle, stale stops, the stop lead, expiry, abort, credit stalls, trigger
+waits, table swaps and resets. No hang or lost measurement was found. The
+following cases showed gaps in the text, which were closed before the rule was
+implemented in the model and the RTL.
+
+.. list-table:: Retry review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Mode 0, stop released in cycle R, timeout in R+1, stop captured in R+1
+       with its rise in R+2. One sentence completed the repetition at the
+       capture, the other needed cycle R+3, so the outcome was a measurement
+       or a missing-edge error.
+     - moderate
+     - A repetition that completes in the cycle of expiry is not expired, and
+       completion needs cycle R+3 of every release. The missing-edge cause
+       reads "timeout before a repetition completed".
+     - ``test-edge-seq`` (``retry_expiry_with_capture_in_g1``),
+       ``guard_retry_timeout``
+   * - 2
+     - Start guard in cycle g, stop captured in g with its rise in g+1 inside
+       its own window. The text left open whether the second rise discards
+       the new attempt as well.
+     - moderate
+     - Only the first guard error of an attempt counts, and the attempt's
+       windows end with cycle g.
+     - ``test-edge-seq`` (``retry_rise_in_last_window_cycle``),
+       ``guard_retry_window``
+   * - 3
+     - Expiry or abort in cycle g, g+1 or g+2. The line named by the
+       missing-edge error and the discarded count were not stated.
+     - moderate
+     - The attempt counts as discarded in g+1 unless the job ends then. A job
+       that ends in g or g+1 names the lowest line the attempt has not
+       captured, and one that ends in g+2 names line 0.
+     - ``test-edge-seq`` (``retry_keeps_timer``,
+       ``retry_expiry_with_capture_in_g1``), ``guard_retry_abort``,
+       ``guard_retry_timeout``
+   * - 4
+     - One guard error in a job that completes. Section 10 recorded every
+       error in ERR_FLAGS, the retry rule recorded none.
+     - moderate
+     - Guard errors are not recorded, and ERR_FLAGS bit 4 reads zero.
+     - ``guard_short_pulse``
+   * - 5
+     - The record code and a coarse-error example still named guard-flagged
+       measurements, which can no longer occur.
+     - minor
+     - Both were removed.
+     - (text only)
+   * - 6
+     - A rise in a chained line's arm cycle is a guard error, but the retry
+       rule named only release and settling windows.
+     - minor
+     - The arm cycle is named in the retry rule and the error table.
+     - ``guard_retry_chained``, ``test-edge-seq``
+       (``chained_arm_cycle_rise_guard``)
+   * - 7
+     - "A repetition armed in cycle a expires in cycle a+TIMEOUT" read with a
+       retry armed in g+2 gave a second expiry cycle.
+     - minor
+     - The rule names the cycle of the first arm.
+     - ``test-edge-seq`` (``retry_keeps_timer``)
+   * - 8
+     - The letter R named both a line's release cycle and the release of the
+       phase-shifted reset.
+     - minor
+     - The reset's edge is named B.
+     - (text only)
