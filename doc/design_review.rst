@@ -306,8 +306,8 @@ cases are in section 6.
 The retry rule was worked through cycle by cycle against guard errors in each
 window cycle, stale stops, the stop lead, expiry, abort, credit stalls, trigger
 waits, table swaps and resets. No hang or lost measurement was found. The
-following cases showed gaps in the text, which were closed before the rule was
-implemented in the model and the RTL.
+following cases showed gaps in the text. Each was closed in the specification,
+and the model and the RTL follow the closed text.
 
 .. list-table:: Retry review
    :header-rows: 1
