@@ -62,15 +62,38 @@ and a tap listed as randomly resolved takes the recorded value. The capture is
 the first word after the release with any tap set, and its cycle K is the
 capture clock. The fine time is the active table's center of the ones count.
 
-For a measurement without a guard or coarse error the coarse count is the
-difference of the capture clocks of stop and start. This is the true count,
-which the arbiter must reconstruct. The model also applies the stamp, pairing
-and slip rules of section 8 of the specification to the synchronizer samples
-and reports a warning when they give another count. A measurement with a
-guard or coarse error takes its count from those rules instead, because its
-level rise need not belong to the captured edge (a gate that opens on a high
-level captures the opening, while the stamp holds the earlier rise). An edge
-with a coarse error has a slip of zero.
+For a measurement without a coarse error the coarse count is the difference
+of the capture clocks of stop and start. This is the true count, which the
+arbiter must reconstruct. The model also applies the stamp, pairing and slip
+rules of section 8 of the specification to the synchronizer samples and
+reports a warning when they give another count. A measurement with a coarse
+error takes its count from those rules instead, because its level rise need
+not belong to the captured edge. An edge with a coarse error has a slip of
+zero.
+
+A guard error discards the attempt and arms the repetition again, with the
+timing of section 6.4 of the specification. The model watches cycles R to R+3
+of every release of the attempt, also after the line has captured, and counts
+the discarded attempts for the summary. Where the specification leaves an
+outcome open, the model reads it as given in the following table. Each of
+these cases gives a warning, so a case relies on one of them only where it
+declares it.
+
+.. list-table:: Readings of the retry rules
+   :header-rows: 1
+
+   * - Case
+     - Model reading
+   * - abort or expiry in the discard cycle g+1
+     - the attempt is discarded and counted, the job ends instead of the retry
+   * - expiry in the discard or the retry cycle
+     - the missing-edge error names line 0
+   * - guard error in the cycle of expiry
+     - the job ends without a discard, the attempt is not counted
+   * - rise in the discard cycle inside a window of the discarded attempt
+     - no further guard error
+   * - abort in the cycle in which a repetition other than the last completes
+     - the measurement is kept and the job ends aborted
 
 A measurement carries a coarse error when a line's main-domain rise is seen in
 a cycle from A-4 to R+8 of a phase-shifted reset (A is the cycle after the
@@ -113,10 +136,13 @@ The model does not model the statistics banks, the assembler slots or the
 stream timing. A job that waits for a free bank, and a repetition that waits
 for a slot, start at a cycle that the model cannot know. Cases therefore give
 every job that may wait a quiet stretch on its channels before its first edge,
-and a case that stalls a reporting job declares the tolerance of section 2.5.
+and a case that stalls a reporting job keeps its channels quiet from before
+the stall until long after the stream is ready again, so that a repetition
+armed late cannot meet a guard window.
 APB timing follows the specification exactly: an access phase completes in
 the cycle it starts, except after a main reset, where PREADY first rises in the
-third cycle after the release of ``rst_ni``.
+third cycle after the release of ``rst_ni``. An abort acts in the cycle after
+its access phase.
 
 2.4 Calibration Prediction
 --------------------------
@@ -141,9 +167,6 @@ following table.
 
    * - Option
      - Rule
-   * - ``stall-guard``
-     - a guard-flagged measurement record is accepted in place of the
-       predicted one for a repetition that may have been armed after a stall
    * - ``meta-both``
      - tap, main synchronizer and phase-shifted synchronizer samples must each
        resolve to both values over the run
@@ -151,16 +174,7 @@ following table.
      - at least one word must hold a randomly resolved zero below a randomly
        resolved one
 
-After a stall for an assembler slot a repetition is armed at a cycle that the
-model cannot know, and its edge may then fall in the guard window, which is a
-legal guard error. With ``stall-guard`` a repetition counts as possibly armed
-after a stall when the model arms it while the stream sink is not always ready
-or within 200 clocks after it became ready again. For such a repetition the
-checker accepts a measurement record with the same type, mode, tag, repetition
-and size whose FLAGS hold guard, whatever its value. The model then runs again
-with those repetitions counted as guard errors, so the summary and histogram
-are recomputed with them left out of the statistics. The tolerance covers
-guard errors only, and it is used only by ``backpressure_long``.
+Any other option fails the run.
 
 3. Top-Level Testbench
 ======================
@@ -468,7 +482,8 @@ sections and design-review findings that they show.
      - period over three cycles, start line held until the stop captures
      - 6.3
    * - ``guard_short_pulse``
-     - pulse ending in the guard window, guard error and its ERR_INFO
+     - pulse ending in the stop guard window, attempt retried on the next
+       pulse, ERR_INFO and ERR_FLAGS empty
      - 6.3, 10
    * - ``queue_full``
      - ninth queued push refused while a job runs, then nine jobs
@@ -481,7 +496,8 @@ sections and design-review findings that they show.
        interrupt
      - 5
    * - ``backpressure_long``
-     - stream held off for 2,600 clocks during a reporting job
+     - stream held off for 2,600 clocks during a reporting job, one retry
+       before the stall, exact counts
      - 6.2, review 3
    * - ``backpressure_random``
      - stream ready 40 cycles in 256
@@ -580,6 +596,29 @@ sections and design-review findings that they show.
      - armed between a start and its stop, start one word after a stale stop,
        start in the stop's word, all with LEAD 0
      - 6.3, review 1
+   * - ``guard_retry_window``
+     - start rise seen in each of cycles R to R+3 after a triggered release,
+       one retry and REPS results each, R+4 measured without a retry
+     - 6.3, 6.4, 11.2
+   * - ``guard_retry_first_rep``
+     - 30 single-repetition jobs released from 20 clocks before a start rise
+       to 9 clocks into its pulse, 100 ns start period, one result each
+     - 6.4, 11.2
+   * - ``guard_retry_chained``
+     - pulse width retried from a settling window, duty cycle retried from the
+       period line's guard window, both in repetition 2
+     - 6.3, 6.4
+   * - ``guard_retry_timeout``
+     - retry whose repetition expires on the timer of its first arm, expiry
+       in the cycle of a retry
+     - 6.3, 6.4, 12
+   * - ``guard_retry_abort``
+     - abort in the retry cycle g+2, the discarded attempt counted
+     - 6.4, 6.5, 12
+   * - ``guard_retry_abort_discard``
+     - abort in the discard cycle g+1, the discarded attempt counted as the
+       model reads section 6.4
+     - 6.4, 6.5, 12
 
 5.2 Full-Size Runs
 ------------------
@@ -690,7 +729,8 @@ cases that reach them.
    * - bubble in a resolved word
      - ``bubble_1ps_tap``, ``bubble_narrow_tap``
    * - guard error in a guard window
-     - ``guard_short_pulse``, ``backpressure_long``
+     - ``guard_short_pulse``, ``backpressure_long``, ``guard_retry_window``,
+       ``guard_retry_first_rep``, ``guard_retry_chained``
    * - range error by count and by saturated span
      - ``coarse_full_range``, ``full_coarse_w24_over``
    * - coarse error from a phase-shifted reset, and a reset between two

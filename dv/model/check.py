@@ -14,8 +14,7 @@ import tmu_records as rec  # noqa: E402
 from tmu_case import read_case, read_output, split_records  # noqa: E402
 from tmu_model import predict  # noqa: E402
 
-STALL_GUARD = "stall-guard"
-STALL_ROUNDS = 8
+OPTIONS = {"meta-both", "meta-bubble"}
 
 
 # ----------------------------------------------------------------------------
@@ -87,19 +86,9 @@ def check_cal_invariants(expected, seen):
     return problems
 
 
-def guard_stand_in(expected, seen):
-    """A guard-flagged measurement of the same job, repetition and size."""
-    if not seen or len(seen) != len(expected.beats):
-        return False
-    want = rec.decode_header(expected.beats[0])
-    got = rec.decode_header(seen[0])
-    same = all(want[key] == got[key] for key in ("type", "mode", "tag", "rep", "beats", "low"))
-    return same and got["type"] == rec.REC_MEAS and bool(got["flags"] & rec.FLAG_GUARD)
-
-
 def check_meta(case, out):
     """Case options that ask for random resolutions of a given kind."""
-    problems = []
+    problems = [f"unknown checker option '{option}'" for option in sorted(case.options - OPTIONS)]
     if "meta-both" in case.options:
         groups = {"tap": set(out.meta_tap.values())}
         for (domain, _, _), value in out.meta_sync.items():
@@ -121,11 +110,10 @@ def check_meta(case, out):
 # ----------------------------------------------------------------------------
 # Comparison of one prediction with the run
 # ----------------------------------------------------------------------------
-def compare(model, seen_records, stall_guard):
-    """Report lines of the first difference, and the repetitions taken as stall guards."""
+def compare(model, seen_records):
+    """Report lines of the first difference."""
     seen_beats = [[data for _, data in record] for record in seen_records]
     report = []
-    stand_ins = set()
     for index, expected in enumerate(model.records):
         if index >= len(seen_beats):
             report.append(f"record {index}: expected but not seen ({expected.context})")
@@ -143,13 +131,7 @@ def compare(model, seen_records, stall_guard):
                 report += ["  " + text for text in failures]
                 break
             continue
-        if expected.kind == "stall_guard" and guard_stand_in(expected, seen):
-            continue
         if seen == expected.beats:
-            continue
-        if stall_guard and expected.stall and guard_stand_in(expected, seen):
-            fields = rec.decode_header(seen[0])
-            stand_ins.add((fields["tag"], fields["rep"]))
             continue
         report.append(f"record {index} (first beat in cycle {cycle})")
         report.append(f"  stimulus: {expected.context}")
@@ -160,7 +142,7 @@ def compare(model, seen_records, stall_guard):
             index = len(model.records)
             report.append(f"record {index} (first beat in cycle {seen_records[index][0][0]}): seen but not expected")
             report += describe(seen_beats[index])
-    return report, stand_ins
+    return report
 
 
 def check_read_cycles(case, model, out):
@@ -321,21 +303,9 @@ def main():
 
     seen_records, partial = split_records(out.beats)
     seen_beats = [[data for _, data in record] for record in seen_records]
-    stall_guard = STALL_GUARD in case.options
 
-    # A repetition taken as a stall guard is left out of the statistics, so
-    # the model runs again with it until the set no longer grows.
     model = predict(case, out)
-    report, stand_ins = compare(model, seen_records, stall_guard)
-    for _ in range(STALL_ROUNDS):
-        if not stand_ins - case.forced_guard:
-            break
-        case.forced_guard |= stand_ins
-        model = predict(case, out)
-        report, stand_ins = compare(model, seen_records, stall_guard)
-    if case.forced_guard:
-        taken = ", ".join(f"tag {tag} rep {rep}" for tag, rep in sorted(case.forced_guard))
-        print(f"note {name}: guard errors after a stall accepted for {taken}")
+    report = compare(model, seen_records)
 
     problems += check_read_cycles(case, model, out)
     problems += check_meta(case, out)

@@ -230,6 +230,23 @@ def periodic_pairs(b, first, count, period, phase, interval, start=START_CH, sto
     return first + count * period
 
 
+def seen_at(cycle):
+    """Time of a rise that the block sees in `cycle`, half a clock before the edge that samples it."""
+    return fs(cycle - 1.5)
+
+
+def seen_cycle(time):
+    """Cycle in which the block sees a rise at `time` (zero level-path offset)."""
+    return -(-time // T) + 1
+
+
+def trigger_job(b, trigger, ahead=60, **job):
+    """Trigger-wait job pushed ahead of its trigger. Line 0 is released in trigger + 3."""
+    b.push(trigger - ahead, trig=1, **job)
+    b.trigger(trigger)
+    return trigger + 3
+
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -333,6 +350,7 @@ def case_stale_stop(b):
             b.pulse(1, fs(base), fs(5.0))
         b.pulse(0, fs(base + 40.0), fs(8.0))
         b.pulse(1, fs(base + 40.0) + int(b.rng.uniform(0.2e6, 3e6)), fs(8.0))
+    b.intended.append("line 1 rise close to its guard window")
     b.end = 100 + 480 + 300
 
 
@@ -454,14 +472,153 @@ def case_period_ordinal3(b):
 
 
 def case_guard_short_pulse(b):
+    # The fall of the 1.6 T pulse lands in the stop line's guard window. Its
+    # attempt is discarded and the repetition measures the next pulse, so
+    # ERR_INFO and ERR_FLAGS stay empty.
     ch = (3, 0, 0, 1)
     b.push(30, mode=3, start=ch, stop=(3, 0, 1, 1), reps=4, tag=0x46)
     for index in range(6):
         width = 1.6 if index == 1 else 14.0
         b.pulse(channel(ch), fs(100.5 + 40 * index), fs(width))
     b.read(500, tm.REG_ERR_INFO)
+    b.read(500, tm.REG_ERR_FLAGS)
     b.intended.append("line 1 guard error")
     b.end = 600
+
+
+def case_guard_retry_window(b):
+    # One trigger-wait job per start rise seen in cycle R+k after line 0's
+    # release R. The first pulse has no stop. For k up to 3 it is discarded and
+    # the retry measures the next three pairs; at k = 4 it is measured.
+    job = dict(mode=2, start=START_CH, stop=STOP_CH, reps=3, timeout=2000)
+    for k in range(5):
+        trigger = 100 + 300 * k
+        release = trigger_job(b, trigger, tag=0xD0 + k, **job)
+        first = seen_at(release + k)
+        b.pulse(channel(START_CH), first, fs(8.0))
+        if k == 4:
+            b.pulse(channel(STOP_CH), first + int(b.rng.uniform(10e6, 20e6)), fs(8.0))
+        for index in range(1, 4):
+            t_start = first + fs(40 * index)
+            b.pulse(channel(START_CH), t_start, fs(8.0))
+            b.pulse(channel(STOP_CH), t_start + int(b.rng.uniform(1e6, 20e6)), fs(8.0))
+    b.read(1700, tm.REG_ERR_INFO)
+    b.read(1700, tm.REG_ERR_FLAGS)
+    b.read(1700, tm.REG_IRQ_STATUS)
+    b.intended += ["line 0 guard error", "line 0 rise close to its guard window"]
+    b.end = 1800
+
+
+def case_guard_retry_first_rep(b):
+    # Start pulses every 100 ns. Thirty single-repetition jobs are released
+    # from 20 clocks before a start rise to 9 clocks into its pulse. A release
+    # in the 4 clocks before the rise is discarded and the retry takes the
+    # next pulse. The stop follows 8 to 30 ns after each start, after the
+    # discard and before the retry can release the stop line.
+    period_fs = 100_000_000
+    first = fs(200.45)
+    count = 30 * 5 + 4
+    intervals = b.rng.uniform(8e6, 30e6, count)
+    for index in range(count):
+        t_start = first + index * period_fs
+        b.pulse(channel(START_CH), t_start, 30_000_000)
+        b.pulse(channel(STOP_CH), t_start + int(intervals[index]), fs(8.0))
+    offsets = [-3, -2, -1, 0] * 4 + [-4, -5, -4, -5, -9, -12, -15, -20, 2, 4, 6, 8, 10, 12]
+    order = b.rng.permutation(len(offsets))
+    b.stage(20, mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=1000, trig=1)
+    for job, index in enumerate(order):
+        rise = seen_cycle(first + (5 * job + 2) * period_fs)
+        trigger = rise + offsets[index] - 3
+        control = push_words(mode=2, start=START_CH, trig=1, tag=0xE0 + job)[0]
+        b.write(trigger - 60, tm.REG_JOB_CTRL, control)
+        b.write(trigger - 60, tm.REG_CMD, tm.CMD_PUSH)
+        b.trigger(trigger)
+    b.intended += ["line 0 guard error", "line 0 rise close to its guard window"]
+    b.end = (first + count * period_fs) // T + 300
+
+
+def case_guard_retry_chained(b):
+    # Pulse width with start and stop on one channel and polarity: the stop
+    # line settles after the start capture. In repetition 2 a second rise
+    # 2 T after the start lands in the settling window.
+    ch = (2, 0, 0, 1)
+    b.push(30, mode=3, start=ch, stop=ch, reps=3, tag=0xD8)
+    for index in range(8):
+        t_start = fs(100.4 + 30 * index)
+        if index == 2:
+            b.pulse(channel(ch), t_start, fs(1.0))
+            b.pulse(channel(ch), t_start + fs(2.0), fs(6.0))
+        else:
+            b.pulse(channel(ch), t_start, fs(8.0))
+
+    # Duty cycle: in repetition 2 the low time after the measured fall is
+    # 2.5 T, so the period line sees the next rise in its guard window.
+    ch = (5, 0, 0, 1)
+    b.push(50, mode=5, start=ch, reps=3, tag=0xD9)
+    time = fs(400.4)
+    for index in range(12):
+        b.pulse(channel(ch), time, fs(8.0))
+        time += fs(10.5 if index == 2 else 20.0)
+    b.intended += ["line 1 guard error while settling", "line 2 guard error"]
+    b.end = 400 + 20 * 12 + 300
+
+
+def case_guard_retry_timeout(b):
+    # The repetition expires 100 clocks after its first arm although its
+    # retry started 46 clocks later. The start is captured in the retry and
+    # the stop comes too late, so the missing edge is line 1.
+    ch = (2, 1, 0, 1)
+    release = trigger_job(b, 100, mode=3, start=ch, stop=ch, reps=1, timeout=100, tag=0xDA)
+    arm = release - 1
+    b.pulse(channel(ch), fs(arm + 40.4), fs(1.0))
+    b.pulse(channel(ch), fs(arm + 42.4), fs(6.0))
+    b.pulse(channel(ch), fs(arm + 80.4), fs(8.0))
+    b.pulse(channel(ch), fs(arm + 120.4), fs(8.0))
+
+    # The settling guard is seen 24 clocks after the arm and TIMEOUT is 26,
+    # so the repetition expires in the cycle of its retry and names line 0.
+    # The job is pushed late because its trigger wait has the same timeout.
+    ch = (6, 0, 0, 1)
+    release = trigger_job(b, 400, ahead=30, mode=3, start=ch, stop=ch, reps=1, timeout=26, tag=0xDB)
+    arm = release - 1
+    b.pulse(channel(ch), fs(arm + 20.4), fs(1.0))
+    b.pulse(channel(ch), fs(arm + 22.4), fs(6.0))
+    b.pulse(channel(ch), fs(arm + 50.4), fs(8.0))
+    b.pulse(channel(ch), fs(arm + 80.4), fs(8.0))
+    b.read(700, tm.REG_ERR_INFO)
+    b.read(700, tm.REG_ERR_FLAGS)
+    b.intended += ["line 1 guard error while settling", "expiry in the retry cycle"]
+    b.end = 800
+
+
+def retry_abort(b, tag, lag):
+    """Start rise seen in R+2 of a triggered job and an abort acting in cycle g+lag."""
+    job = dict(mode=2, start=START_CH, stop=STOP_CH, reps=2, timeout=2000)
+    release = trigger_job(b, 100, tag=tag, **job)
+    guard = release + 2
+    b.pulse(channel(START_CH), seen_at(guard), fs(8.0))
+
+    # An abort written with its setup phase in cycle c acts in cycle c+2
+    b.write(guard + lag - 2, tm.REG_CMD, tm.CMD_ABORT)
+    for index in range(1, 3):
+        t_start = seen_at(guard) + fs(40 * index)
+        b.pulse(channel(START_CH), t_start, fs(8.0))
+        b.pulse(channel(STOP_CH), t_start + int(b.rng.uniform(1e6, 20e6)), fs(8.0))
+    b.read(400, tm.REG_ERR_INFO)
+    b.read(400, tm.REG_ERR_FLAGS)
+    b.read(400, tm.REG_JOBS_DONE)
+    b.intended.append("line 0 guard error")
+    b.end = 500
+
+
+def case_guard_retry_abort(b):
+    retry_abort(b, 0xDC, 2)
+    b.intended.append("abort in the retry cycle")
+
+
+def case_guard_retry_abort_discard(b):
+    retry_abort(b, 0xDD, 1)
+    b.intended.append("abort in the discard cycle")
 
 
 def case_queue_full(b):
@@ -536,12 +693,19 @@ def case_bad_address(b):
 
 
 def case_backpressure_long(b):
-    b.options.append("stall-guard")
-    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=40, timeout=100000, tag=0x70)
-    periodic_pairs(b, 200, 130, 36, 0.21, 9_876_543)
+    # The first attempt sees its start in R+2 and is retried before the
+    # stall. The repetition that waits for an assembler slot is armed at a
+    # cycle the model cannot know, so the pins are quiet from 2600 until well
+    # after the stream resumes. Every pair gives the same value, so the
+    # records do not depend on which pairs the stalled job measures.
+    release = trigger_job(b, 120, mode=2, start=START_CH, stop=STOP_CH, reps=40, timeout=100000, tag=0x70)
+    b.pulse(channel(START_CH), seen_at(release + 2), fs(8.0))
+    periodic_pairs(b, 200, 67, 36, 0.21, 9_876_543)
+    periodic_pairs(b, 3400, 45, 36, 0.21, 9_876_543)
     b.tready(150, 0)
     b.tready(2750, 1)
-    b.end = 200 + 36 * 130 + 300
+    b.intended.append("line 0 guard error")
+    b.end = 3400 + 36 * 45 + 300
 
 
 def case_backpressure_random(b):
@@ -713,6 +877,7 @@ def case_duty_freq_20mhz(b):
     b.push(30, mode=3, start=width_ch, stop=(3, 1, 1, 1), reps=8, tag=0xB2)
     for index in range(8):
         b.pulse(channel(width_ch), fs(1100.37 + 30 * index), fs(6.5))
+    b.intended.append("line 1 rise close to its guard window")
     b.end = 1100 + 30 * 8 + 300
 
 
@@ -982,11 +1147,13 @@ def case_list(profiles):
         ("dr5_ordinal_after_select", "ordinal 2 right after a select change", case_dr5_ordinal_after_select),
         ("both_near_edge", "start and stop within 20 ps of clock edges", case_both_near_edge),
         ("period_ordinal3", "period over three cycles, start line held", case_period_ordinal3),
-        ("guard_short_pulse", "short pulse ending in the settling window", case_guard_short_pulse),
+        ("guard_short_pulse", "short pulse in the stop guard window, retried on the next pulse",
+         case_guard_short_pulse),
         ("queue_full", "ninth queued push refused", case_queue_full),
         ("bad_descriptor", "invalid descriptors refused", case_bad_descriptor),
         ("bad_address", "unmapped and misaligned accesses, strobes", case_bad_address),
-        ("backpressure_long", "stream held off for 2600 clocks", case_backpressure_long),
+        ("backpressure_long", "stream held off for 2600 clocks, one retry, exact counts",
+         case_backpressure_long),
         ("backpressure_random", "random stream backpressure", case_backpressure_random),
         ("main_reset_mid", "main reset in mid-traffic", case_main_reset_mid),
         ("ps_reset_mid", "phase-shifted reset during a job", case_ps_reset_mid),
@@ -1022,6 +1189,14 @@ def case_list(profiles):
         ("prop_stale_lead0", "stale stops with LEAD 0", case_prop_stale_lead0),
         ("cal_swap_requests", "CAL_SWAP with a linear and with a calibrated standby table",
          case_cal_swap_requests),
+        ("guard_retry_window", "start rise in each cycle of the guard window, retries", case_guard_retry_window),
+        ("guard_retry_first_rep", "single-repetition jobs released just before a start rise",
+         case_guard_retry_first_rep),
+        ("guard_retry_chained", "retries from a settling window and a period guard window",
+         case_guard_retry_chained),
+        ("guard_retry_timeout", "retries that meet the timeout of their repetition", case_guard_retry_timeout),
+        ("guard_retry_abort", "abort in the retry cycle of a retry", case_guard_retry_abort),
+        ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

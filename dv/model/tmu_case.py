@@ -43,7 +43,6 @@ class Case:
     pin_times: dict = field(default_factory=dict)
     pin_levels: dict = field(default_factory=dict)
     options: set = field(default_factory=set)
-    forced_guard: set = field(default_factory=set)
 
     def finish_pins(self):
         """Sort the pin events of every channel and keep only real changes."""

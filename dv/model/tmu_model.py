@@ -85,7 +85,6 @@ PS_WINDOW_AFTER = 8
 PS_SYNC_TO_MAIN = 3
 MAIN_RESET_COARSE = 10
 PAIR_OFFSETS = (0, 1, -1, 2)
-STALL_DRAIN = 200
 RESET_SEND_MARGIN = 100
 NEAR = 2
 
@@ -125,6 +124,10 @@ class Job:
     arm_at: int = None
     rep: int = 0
     rep_arm: int = 0
+    rep_retries: int = 0
+    windows: list = field(default_factory=list)
+    discard_at: int = None
+    rearm_at: int = None
     table: object = None
     exact: bool = True
     stats: rec.Stats = field(default_factory=rec.Stats)
@@ -163,7 +166,6 @@ class LineState:
     count: int = 0
     nonmono: bool = False
     overrun: bool = False
-    guard: bool = False
     edge_time: int = None
 
 
@@ -203,8 +205,7 @@ class Model:
         self.read_cycles = {}
         self.access_cycles = {}
         self.capture_seen = {}
-        self.forced_guard = set(getattr(case, "forced_guard", ()))
-        self.stall_windows = []
+        self.guards = []
         self.sources = [[(0, None)] for _ in range(NUM_LINES)]
         self.sample_cache = {}
         self.reset_state(0, 8)
@@ -225,6 +226,7 @@ class Model:
         self.jobs_done = 0
         self.queue = []
         self.job = None
+        self.abort_at = None
         self.job_free = self.ready
         self.lines = [LineState() for _ in range(NUM_LINES)]
         self.active = Table("linear")
@@ -251,10 +253,6 @@ class Model:
 
     def in_reset(self, cycle):
         return cycle <= self.release + 1
-
-    def stall_possible(self, cycle):
-        """Whether a repetition armed in `cycle` may have waited for an assembler slot."""
-        return any(begin <= cycle and (end is None or cycle <= end) for begin, end in self.stall_windows)
 
     def warn(self, cycle, text):
         self.warnings.append(f"cycle {cycle}: {text}")
@@ -311,15 +309,18 @@ class Model:
         self.cal_update(cycle)
         self.swap_at_boundary(cycle)
         self.job_leave(cycle)
+        abort = self.abort_at == cycle
+        if abort:
+            self.abort_at = None
         if self.job is not None and self.job.phase != "done":
-            self.job_step(cycle)
+            self.job_step(cycle, abort)
 
     def next_cycle(self, cycle):
         following = cycle + 1
         target = INFINITY
         if self.event_index < len(self.events):
             target = self.events[self.event_index][0]
-        if self.in_reset(following):
+        if self.in_reset(following) or self.abort_at is not None:
             return following
         if self.swap_request or (self.cal.state == "finished"):
             return following
@@ -341,6 +342,8 @@ class Model:
                 if job.arm_at is not None:
                     target = min(target, job.arm_at)
             if job.phase == "rep":
+                if job.discard_at is not None or job.rearm_at is not None:
+                    return following
                 target = min(target, job.rep_arm + job.timeout)
                 for line in range(job.lines):
                     wake = self.line_wake(job, line, cycle)
@@ -353,7 +356,7 @@ class Model:
         state = self.lines[line]
         if state.state == "settle":
             return cycle + 1
-        if state.state == "open" and cycle < state.release + GUARD_CYCLES + 1:
+        if any(own == line and cycle < release + GUARD_CYCLES + NEAR for own, release in job.windows):
             return cycle + 1
         if state.state == "captured" and cycle < state.seen + 1:
             return cycle + 1
@@ -391,11 +394,6 @@ class Model:
             if self.tready and not value:
                 self.tready_zero_since = cycle
             self.tready = value
-            stalled = self.stall_windows and self.stall_windows[-1][1] is None
-            if args[0] != "1" and not stalled:
-                self.stall_windows.append([cycle, None])
-            elif args[0] == "1" and stalled:
-                self.stall_windows[-1][1] = cycle + STALL_DRAIN
             return
         if kind == "irq":
             self.irq_values[index] = int(bool(self.irq_status & self.regs[REG_IRQ_EN]))
@@ -490,9 +488,8 @@ class Model:
             if pushed is None:
                 return
         if bits & CMD_ABORT:
-            job = self.job
-            if job is not None and job.phase != "done":
-                self.end_job(cycle, rec.ERR_ABORTED, 0)
+            # Acts in the cycle after the access phase, on whichever job runs then
+            self.abort_at = cycle + 1
         if bits & CMD_FLUSH:
             self.queue = []
         if pushed is not None:
@@ -691,10 +688,21 @@ class Model:
             slip = 0
         return main, main - slip, False
 
+    # ------------------------------------------------------------------------
+    # Repetitions and attempts
+    # ------------------------------------------------------------------------
     def arm_rep(self, job, cycle):
         job.phase = "rep"
         job.rep += 1
         job.rep_arm = cycle
+        job.rep_retries = 0
+        self.arm_attempt(job, cycle)
+
+    def arm_attempt(self, job, cycle):
+        """Lines armed directly by a repetition or by its retry, counting from `cycle`."""
+        job.windows = []
+        job.discard_at = None
+        job.rearm_at = None
         for line in range(NUM_LINES):
             self.lines[line] = LineState()
         self.arm_line(job, 0, cycle, settle=False)
@@ -712,7 +720,53 @@ class Model:
             state.count_start = cycle
         self.lines[line] = state
 
-    def job_step(self, cycle):
+    def discard_attempt(self, job, cycle):
+        """Close every line and drop the captures of a guard-flagged attempt."""
+        job.discard_at = None
+        job.rearm_at = cycle + 1
+        job.windows = []
+        job.rep_retries += 1
+        job.stats.retries += 1
+        for line in range(NUM_LINES):
+            self.lines[line] = LineState()
+
+    def captured(self, line, cycle):
+        state = self.lines[line]
+        return state.state == "captured" and state.seen <= cycle
+
+    def rep_complete(self, job, cycle):
+        if not all(self.captured(line, cycle) for line in range(job.lines)):
+            return False
+        if job.together and self.lines[1].capture < self.lines[0].capture - job.lead:
+            return False
+        return all(cycle >= release + GUARD_CYCLES - 1 for _, release in job.windows)
+
+    def missing_line(self, job, cycle, expiry):
+        missing = None
+        for line in range(job.lines):
+            state = self.lines[line]
+            if state.seen is not None and abs(state.seen - expiry) <= NEAR:
+                self.warn(cycle, f"line {line} captured close to the timeout")
+            if missing is None and not self.captured(line, cycle):
+                missing = line
+        return 0 if missing is None else missing
+
+    def end_in_retry(self, job, cycle, abort, expiry, step):
+        """An abort or expiry in the discard or retry cycle ends the job instead."""
+        if abort:
+            self.warn(cycle, f"abort in the {step} cycle of a retry")
+            self.end_job(cycle, rec.ERR_ABORTED, 0)
+            return True
+        if cycle >= expiry:
+            self.warn(cycle, f"expiry in the {step} cycle of a retry")
+            self.end_job(cycle, rec.ERR_MISSING_EDGE, 0)
+            return True
+        return False
+
+    # ------------------------------------------------------------------------
+    # Sequencer, one cycle of the running job
+    # ------------------------------------------------------------------------
+    def job_step(self, cycle, abort):
         job = self.job
         if job.phase == "settle" and cycle >= job.leave + 1 + SETTLE_CYCLES:
             if job.trig_wait:
@@ -721,39 +775,70 @@ class Model:
             else:
                 self.arm_rep(job, cycle)
         if job.phase in ("settle", "ready") and job.trig_wait and job.arm_at is None:
-            if cycle >= job.leave + job.timeout:
+            if not abort and cycle >= job.leave + job.timeout:
                 self.end_job(cycle, rec.ERR_MISSING_TRIGGER, 0)
                 return
         if job.phase == "ready" and job.arm_at is not None and cycle >= job.arm_at:
             self.arm_rep(job, cycle)
         if job.phase != "rep":
+            if abort:
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
             return
 
+        # Discard in g+1 and retry in g+2 after a guard error seen in g
+        expiry = job.rep_arm + job.timeout
+        if job.discard_at == cycle:
+            for line, release in job.windows:
+                if release <= cycle < release + GUARD_CYCLES and self.rise_seen(line, cycle):
+                    self.warn(cycle, f"line {line} rise in the discard cycle inside its guard window")
+            self.discard_attempt(job, cycle)
+            self.end_in_retry(job, cycle, abort, expiry, "discard")
+            return
+        if job.rearm_at == cycle:
+            job.rearm_at = None
+            if self.end_in_retry(job, cycle, abort, expiry, "retry"):
+                return
+            self.arm_attempt(job, cycle)
+
+        self.guards = []
         for line in range(job.lines):
             self.line_step(job, line, cycle)
         if job.together:
             self.lead_check(job, cycle)
+        self.window_check(job, cycle)
 
-        used = range(job.lines)
-        if all(self.lines[l].state == "captured" and self.lines[l].seen <= cycle for l in used):
-            if job.together and self.lines[1].capture < self.lines[0].capture - job.lead:
-                return
-            self.complete_rep(job, cycle)
+        if self.guards:
+            for text in self.guards:
+                self.warn(cycle, text + ", attempt discarded")
+            if abort:
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
+            elif cycle >= expiry:
+                self.warn(cycle, "guard error in the cycle of expiry")
+                self.end_job(cycle, rec.ERR_MISSING_EDGE, self.missing_line(job, cycle, expiry))
+            else:
+                job.discard_at = cycle + 1
             return
 
-        expiry = job.rep_arm + job.timeout
+        if self.rep_complete(job, cycle):
+            last = job.rep >= job.reps
+            self.complete_rep(job, cycle)
+            if abort and not last:
+                self.warn(cycle, "abort in the cycle a repetition completes")
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
+            return
+        if abort:
+            self.end_job(cycle, rec.ERR_ABORTED, 0)
+            return
         if cycle >= expiry:
-            missing = None
-            for line in used:
-                capture = self.lines[line].capture
-                if capture is None or capture > expiry:
-                    missing = line
-                    break
-                if abs(capture - expiry) <= NEAR:
-                    self.warn(cycle, f"line {line} captured close to the timeout")
-            if missing is None:
-                return
-            self.end_job(cycle, rec.ERR_MISSING_EDGE, missing)
+            self.end_job(cycle, rec.ERR_MISSING_EDGE, self.missing_line(job, cycle, expiry))
+
+    def window_check(self, job, cycle):
+        """Rises in cycles R to R+3 of every release of the attempt, captured or not."""
+        for line, release in job.windows:
+            if release <= cycle < release + GUARD_CYCLES and self.rise_seen(line, cycle):
+                self.guards.append(f"line {line} guard error after its release in cycle {release}")
+            elif release + GUARD_CYCLES <= cycle < release + GUARD_CYCLES + NEAR and self.rise_seen(line, cycle):
+                self.warn(cycle, f"line {line} rise close to its guard window")
 
     def line_step(self, job, line, cycle):
         state = self.lines[line]
@@ -763,14 +848,11 @@ class Model:
                 if state.exempt:
                     state.exempt = False
                 else:
-                    state.guard = True
-                    self.warn(cycle, f"line {line} guard error while settling")
+                    self.guards.append(f"line {line} guard error while settling")
                 if cycle >= state.settle_end:
                     self.warn(cycle, f"line {line} rise in the last cycle of settling")
             if cycle >= state.settle_end:
-                guard = state.guard
                 self.arm_line(job, line, cycle + 1, settle=False)
-                self.lines[line].guard = guard
             return
         if state.state == "count":
             if state.counted < job.ordinal(line) - 1:
@@ -790,24 +872,19 @@ class Model:
                     return
             state.release = cycle + 1
             state.state = "open"
+            job.windows.append((line, state.release))
             return
         if state.state == "open":
-            release = state.release
-            if release <= cycle < release + GUARD_CYCLES and self.rise_seen(line, cycle):
-                state.guard = True
-                self.warn(cycle, f"line {line} guard error after its release in cycle {release}")
-            elif release + GUARD_CYCLES <= cycle < release + GUARD_CYCLES + NEAR and self.rise_seen(line, cycle):
-                self.warn(cycle, f"line {line} rise close to its guard window")
-            if cycle <= release:
+            if cycle <= state.release:
                 return
-            bits = self.macro.word(line, cycle, source, release * self.period)
+            bits = self.macro.word(line, cycle, source, state.release * self.period)
             if not bits.any():
                 return
             state.capture = cycle
             state.seen = cycle + CAPTURE_SEEN
             self.capture_seen.setdefault(source, set()).add(state.seen)
             state.count, state.nonmono, state.overrun = decode_word(bits)
-            state.edge_time = self.macro.first_rise_after(source, release * self.period)
+            state.edge_time = self.macro.first_rise_after(source, state.release * self.period)
             state.state = "captured"
             return
         if state.state == "captured" and cycle == state.seen and not job.together:
@@ -820,8 +897,7 @@ class Model:
                     # cycle is a guard error and is not counted.
                     self.arm_line(job, following, cycle + 1, settle=False)
                     if self.rise_seen(following, cycle):
-                        self.lines[following].guard = True
-                        self.warn(cycle, f"line {following} rise in its arm cycle")
+                        self.guards.append(f"line {following} guard error in its arm cycle")
 
     def lead_check(self, job, cycle):
         start = self.lines[0]
@@ -860,13 +936,10 @@ class Model:
             exact &= known
             if cap.nonmono or cap.overrun:
                 flags |= rec.FLAG_CODE
-        guard_lines = [l for l in used if caps[l].guard]
-        if guard_lines:
-            flags |= rec.FLAG_GUARD
-        # Measurements without an excluding flag take the count from the
-        # capture clocks, which the arbiter must reproduce. A guard or coarse
-        # measurement takes it from the stamp rules, because its level rise
-        # need not be the captured edge.
+        # Measurements without a coarse error take the count from the capture
+        # clocks, which the arbiter must reproduce. A coarse measurement takes
+        # it from the stamp rules, because its level rise need not be the
+        # captured edge.
         positions = []
         for line, cap in enumerate(caps):
             rise, position, coarse = self.stamp_position(line, cap, fines[line])
@@ -881,7 +954,7 @@ class Model:
                 position = rise
             positions.append(position)
         captures = [cap.capture for cap in caps]
-        if flags & (rec.FLAG_GUARD | rec.FLAG_COARSE):
+        if flags & rec.FLAG_COARSE:
             captures = positions
         else:
             for line in range(1, len(caps)):
@@ -926,10 +999,6 @@ class Model:
             payload = [value & rec.MASK64, high & rec.MASK64, whole & rec.MASK64]
             truth = None
 
-        kind = "exact" if exact else "unknown"
-        if (job.tag, job.rep) in self.forced_guard:
-            flags |= rec.FLAG_GUARD
-            kind = "stall_guard"
         code = rec.flags_code(flags)
         if flags:
             self.record_error(code, 0, job.tag, job.rep, IRQ_MEAS_ERR)
@@ -938,25 +1007,23 @@ class Model:
             beats = [rec.header(rec.REC_MEAS, job.mode, job.tag, job.rep, len(payload), code, 0, flags)]
             beats += payload
             context = self.edge_context(job, caps, fines)
-            record = rec.Record(beats, cycle, context, kind, truth=truth)
-            record.stall = self.stall_possible(job.rep_arm)
-            self.records.append(record)
+            kind = "exact" if exact else "unknown"
+            self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
         job.exact &= exact
         if job.rep >= job.reps:
             self.end_job(cycle, rec.ERR_NONE, 0)
         else:
             self.arm_rep(job, cycle + 1)
-            job.phase = "rep"
 
     def edge_context(self, job, caps, fines):
-        parts = [f"job tag {job.tag} mode {job.mode} rep {job.rep}:"]
+        parts = [f"job tag {job.tag} mode {job.mode} rep {job.rep}"
+                 + (f" after {job.rep_retries} discarded attempts" if job.rep_retries else "") + ":"]
         for line, cap in enumerate(caps):
             source = job.source(line)
             edge = "fall" if source[2] else "rise"
             parts.append(f"line{line} ch{source[1]} {edge} at {cap.edge_time} fs released in cycle {cap.release},"
                          f" word of cycle {cap.capture} count {cap.count} fine {fines[line]}"
-                         + (" guard" if cap.guard else "") + (" nonmono" if cap.nonmono else "")
-                         + (" overrun" if cap.overrun else "") + ";")
+                         + (" nonmono" if cap.nonmono else "") + (" overrun" if cap.overrun else "") + ";")
         return " ".join(parts)
 
     def end_job(self, cycle, code, edge):
@@ -969,7 +1036,8 @@ class Model:
             self.record_error(code, edge, job.tag, job.stats.done, 0)
         self.irq_status |= irq
         stats = job.stats
-        context = f"job tag {job.tag} mode {job.mode} ended in cycle {cycle} with code {code}"
+        context = (f"job tag {job.tag} mode {job.mode} ended in cycle {cycle} with code {code},"
+                   f" {stats.retries} discarded attempts")
         kind = "exact" if job.exact else "unknown"
         beats = [rec.header(rec.REC_SUM, job.mode, job.tag, stats.done, 8, code, edge, stats.flags)]
         self.records.append(rec.Record(beats + stats.summary_payload(), cycle, context, kind))

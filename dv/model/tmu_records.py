@@ -38,7 +38,7 @@ FLAG_COARSE = 2
 FLAG_GUARD = 4
 FLAG_CODE = 8
 FLAG_NAMES = ((FLAG_CODE, "code"), (FLAG_GUARD, "guard"), (FLAG_COARSE, "coarse"), (FLAG_RANGE, "range"))
-EXCLUDING_FLAGS = FLAG_RANGE | FLAG_COARSE | FLAG_GUARD
+EXCLUDING_FLAGS = FLAG_RANGE | FLAG_COARSE
 
 
 def flags_code(flags):
@@ -114,6 +114,7 @@ class Stats:
     excluded: int = 0
     coded: int = 0
     done: int = 0
+    retries: int = 0
     minimum: int = 0
     maximum: int = 0
     first: int = 0
@@ -145,7 +146,7 @@ class Stats:
 
     def summary_payload(self):
         counts = ((self.valid & 0xFFFF) | (self.excluded & 0xFFFF) << 16
-                  | (self.coded & 0xFFFF) << 32 | (self.done & 0xFFFF) << 48)
+                  | (self.coded & 0xFFFF) << 32 | min(self.retries, 0xFFFF) << 48)
         if self.valid == 0:
             return [counts] + [0] * 7
         return [counts,
@@ -227,7 +228,7 @@ def payload_names(word, count):
 def beat_text(name, word):
     if name == "counts":
         return (f"valid={word & 0xFFFF} err={word >> 16 & 0xFFFF} code={word >> 32 & 0xFFFF}"
-                f" done={word >> 48 & 0xFFFF}")
+                f" retries={word >> 48 & 0xFFFF}")
     if name.startswith("bins"):
         return " ".join(str(word >> (16 * lane) & 0xFFFF) for lane in range(4))
     if name.startswith("bin"):
@@ -245,7 +246,6 @@ class Record:
     line: int = 0
     hits_log2: int = 0
     truth: float = None
-    stall: bool = False
 
     def text(self):
         return header_text(self.beats[0])
