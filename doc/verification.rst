@@ -613,7 +613,11 @@ sections and design-review findings that they show.
        in the cycle of a retry
      - 6.3, 6.4, 12
    * - ``guard_retry_abort``
-     - abort in the retry cycle and in the discard cycle
+     - abort in the retry cycle g+2, the discarded attempt counted
+     - 6.4, 6.5, 12
+   * - ``guard_retry_abort_discard``
+     - abort in the discard cycle g+1, the discarded attempt counted as the
+       model reads section 6.4
      - 6.4, 6.5, 12
 
 5.2 Full-Size Runs

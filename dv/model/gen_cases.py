@@ -591,25 +591,34 @@ def case_guard_retry_timeout(b):
     b.end = 800
 
 
-def case_guard_retry_abort(b):
-    # Start rises seen in R+2. The first abort acts in the retry cycle g+2,
-    # the second in the discard cycle g+1. An abort written with its setup
-    # phase in cycle c acts in cycle c+2.
+def retry_abort(b, tag, lag):
+    """Start rise seen in R+2 of a triggered job and an abort acting in cycle g+lag."""
     job = dict(mode=2, start=START_CH, stop=STOP_CH, reps=2, timeout=2000)
-    for tag, trigger, lag in ((0xDC, 100, 2), (0xDD, 400, 1)):
-        release = trigger_job(b, trigger, tag=tag, **job)
-        guard = release + 2
-        b.pulse(channel(START_CH), seen_at(guard), fs(8.0))
-        b.write(guard + lag - 2, tm.REG_CMD, tm.CMD_ABORT)
-        for index in range(1, 3):
-            t_start = seen_at(guard) + fs(40 * index)
-            b.pulse(channel(START_CH), t_start, fs(8.0))
-            b.pulse(channel(STOP_CH), t_start + int(b.rng.uniform(1e6, 20e6)), fs(8.0))
-    b.read(700, tm.REG_ERR_INFO)
-    b.read(700, tm.REG_ERR_FLAGS)
-    b.read(700, tm.REG_JOBS_DONE)
-    b.intended += ["line 0 guard error", "abort in the retry cycle", "abort in the discard cycle"]
-    b.end = 800
+    release = trigger_job(b, 100, tag=tag, **job)
+    guard = release + 2
+    b.pulse(channel(START_CH), seen_at(guard), fs(8.0))
+
+    # An abort written with its setup phase in cycle c acts in cycle c+2
+    b.write(guard + lag - 2, tm.REG_CMD, tm.CMD_ABORT)
+    for index in range(1, 3):
+        t_start = seen_at(guard) + fs(40 * index)
+        b.pulse(channel(START_CH), t_start, fs(8.0))
+        b.pulse(channel(STOP_CH), t_start + int(b.rng.uniform(1e6, 20e6)), fs(8.0))
+    b.read(400, tm.REG_ERR_INFO)
+    b.read(400, tm.REG_ERR_FLAGS)
+    b.read(400, tm.REG_JOBS_DONE)
+    b.intended.append("line 0 guard error")
+    b.end = 500
+
+
+def case_guard_retry_abort(b):
+    retry_abort(b, 0xDC, 2)
+    b.intended.append("abort in the retry cycle")
+
+
+def case_guard_retry_abort_discard(b):
+    retry_abort(b, 0xDD, 1)
+    b.intended.append("abort in the discard cycle")
 
 
 def case_queue_full(b):
@@ -1186,7 +1195,8 @@ def case_list(profiles):
         ("guard_retry_chained", "retries from a settling window and a period guard window",
          case_guard_retry_chained),
         ("guard_retry_timeout", "retries that meet the timeout of their repetition", case_guard_retry_timeout),
-        ("guard_retry_abort", "abort in the retry and in the discard cycle", case_guard_retry_abort),
+        ("guard_retry_abort", "abort in the retry cycle of a retry", case_guard_retry_abort),
+        ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
