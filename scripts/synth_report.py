@@ -9,347 +9,181 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CHECKS = (("max", "setup"), ("min", "hold"))
 CLASSES = ("clk->clk", "clk->clk_ps", "clk_ps->clk", "clk_ps->clk_ps", "in->reg", "reg->out")
-TOP_PATHS = 10
 
-RE_START = re.compile(r"^Startpoint: (\S+) \((.*)\)$")
-RE_END = re.compile(r"^Endpoint: (\S+) \((.*)\)$")
-RE_GROUP = re.compile(r"^Path Group: (.+)$")
-RE_TYPE = re.compile(r"^Path Type: (max|min)$")
-RE_CORNER = re.compile(r"^(?:Corner|Scene): (\S+)$")
-RE_HEADER = re.compile(r"^\s*(?:Fanout\s+)?(?:Cap\s+)?(?:Slew\s+)?Delay\s+Time\s+Description\s*$")
-RE_RULE = re.compile(r"^-+$")
-RE_VALUES = re.compile(r"^\s*((?:-?(?:\d+\.?\d*|inf)\s+)+)(.*)$")
-RE_PIN = re.compile(r"^[\^v] (\S+) \((\S+)\)$")
-RE_SLACK = re.compile(r"^(-?\d+\.?\d*)\s+slack \((MET|VIOLATED)\)$")
-RE_STEP = re.compile(
-    r"^(?:clock \S+ \((?:rise|fall) edge\)|clock network delay \((?:ideal|propagated)\)"
-    r"|clock source latency|clock uncertainty|clock reconvergence pessimism"
-    r"|library (?:setup|hold) time|data (?:required|arrival) time|[\^v] (?:input|output) external delay"
-    r"|(?:input|output) external delay|max_delay|min_delay|time borrowed from endpoint"
-    r"|time given to startpoint)$")
-RE_TITLE = re.compile(r"^==== (.+)$")
-RE_GROUP_SLACK = re.compile(r"^(\S+)\s+(-?\d+\.?\d*|INF)$")
-RE_CELLS = re.compile(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells$")
-RE_CELL_ROW = re.compile(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?(\S+)$")
-RE_AREA = re.compile(r"Chip area for (?:top )?module '\\?(\S+)':\s*([\d.]+)")
-RE_CHECK = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
+# Every line form of a report_checks path
+STEP = (r"clock \S+ \((?:rise|fall) edge\)|clock network delay \((?:ideal|propagated)\)|clock source latency"
+        r"|clock uncertainty|clock reconvergence pessimism|library (?:setup|hold) time|data required time"
+        r"|[\^v] (?:input|output) external delay|(?:input|output) external delay|max_delay|min_delay"
+        r"|time borrowed from endpoint|time given to startpoint")
+PATH_LINE = re.compile(
+    r"(?P<skip>|-+|No paths found\.|(?:Fanout\s+)?(?:Cap\s+)?(?:Slew\s+)?Delay\s+Time\s+Description)"
+    r"|Startpoint: (?P<start>\S+) \(.*\)|Endpoint: (?P<end>\S+) \(.*\)|Path Group: (?P<group>\S+)"
+    r"|Path Type: (?P<type>max|min)|(?:Corner|Scene): \S+|(?P<slack>-?\d+\.?\d*)\s+slack \((?:MET|VIOLATED)\)"
+    r"|(?:-?(?:\d+\.?\d*|inf)\s+)+(?:(?P<arrival>data arrival time)|[\^v] (?P<pin>\S+) \((?P<cell>\S+)\)|"
+    + STEP + ")")
+GROUP_LINE = re.compile(r"(?P<skip>|-+|Group\s+Slack|No paths found\.)"
+                        r"|(?P<group>\S+)\s+(?P<slack>-?\d+\.?\d*|INF)")
 
 
-class ParseError(Exception):
+class ReportError(Exception):
     pass
 
 
-# ----------------------------------------------------------------------------
-# Path reports
-# ----------------------------------------------------------------------------
-def unit_of(name):
-    name = name.replace("\\", "")
-    parts = name.split(".")
-    return ".".join(parts[:-1]) if len(parts) > 1 else "(top)"
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return list(enumerate(path.read_text().splitlines(), 1))
 
 
-def instance_of(pin, cell):
-    if cell in ("in", "out", "inout"):
-        return pin
-    return pin.rsplit("/", 1)[0]
+def sections(path, required):
+    """Lines under each '==== title' of a report that must end in '==== end'."""
+    found, title = {}, None
+    for number, line in read(path):
+        if line.startswith("==== "):
+            title = line[5:]
+            found[title] = []
+        elif title is not None:
+            found[title].append((number, line))
+        elif line.strip():
+            raise ReportError(f"{path}:{number}: text before the first section")
+    for title in required + ["end"]:
+        if title not in found:
+            raise ReportError(f"{path}: section '{title}' is missing, or the report is truncated")
+    return found
 
 
-def parse_paths(lines, where):
-    """Parse report_checks full output into a list of paths."""
-    paths = []
-    path = None
-    in_arrival = False
+def paths(path, lines):
+    """Startpoint, endpoint, slack and logic depth of every path, worst first."""
+    result = []
     for number, line in lines:
-        text = line.rstrip()
-        stripped = text.strip()
-        if not stripped or RE_RULE.match(stripped) or RE_HEADER.match(text):
-            continue
-        if stripped == "No paths found.":
-            continue
-        match = RE_START.match(stripped)
-        if match:
-            path = {"start": match.group(1), "start_kind": match.group(2), "instances": [],
-                    "slack": None, "where": f"{where}:{number}"}
-            paths.append(path)
-            in_arrival = True
-            continue
-        if path is None:
-            raise ParseError(f"{where}:{number}: text outside a path: {stripped}")
-        match = RE_END.match(stripped)
-        if match:
-            path["end"] = match.group(1)
-            path["end_kind"] = match.group(2)
-            continue
-        match = RE_GROUP.match(stripped)
-        if match:
-            path["group"] = match.group(1)
-            continue
-        match = RE_TYPE.match(stripped)
-        if match:
-            path["type"] = match.group(1)
-            continue
-        match = RE_CORNER.match(stripped)
-        if match:
-            path["corner"] = match.group(1)
-            continue
-        match = RE_SLACK.match(stripped)
-        if match:
-            path["slack"] = float(match.group(1))
-            continue
-        match = RE_VALUES.match(text)
+        match = PATH_LINE.fullmatch(line.strip())
         if not match:
-            raise ParseError(f"{where}:{number}: cannot parse: {stripped}")
-        description = match.group(2).strip()
-        if description == "data arrival time":
-            in_arrival = False
-            continue
-        pin = RE_PIN.match(description)
-        if not pin and not RE_STEP.match(description):
-            raise ParseError(f"{where}:{number}: unknown step: {description}")
-        if pin and in_arrival:
-            instance = instance_of(pin.group(1), pin.group(2))
-            if not path["instances"] or path["instances"][-1] != instance:
-                path["instances"].append(instance)
-    for path in paths:
-        for key in ("end", "group", "type", "slack"):
-            if path.get(key) is None:
-                raise ParseError(f"{path['where']}: path without {key}")
-        inner = [i for i in path["instances"] if i not in (path["start"], path["end"])]
-        path["depth"] = len(set(inner))
-    return paths
-
-
-def split_sections(path):
-    """Split a report into sections by its ==== titles."""
-    if not path.is_file():
-        raise ParseError(f"missing report {path}")
-    sections = {}
-    title = None
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        match = RE_TITLE.match(line)
-        if match:
-            title = match.group(1)
-            sections[title] = []
-            continue
-        if title is None:
-            if line.strip():
-                raise ParseError(f"{path}:{number}: text before the first section")
-            continue
-        sections[title].append((number, line))
-    if "end" not in sections:
-        raise ParseError(f"{path}: report is truncated")
-    return sections
-
-
-def class_slacks(path):
-    sections = split_sections(path)
-    result = {}
-    for name in CLASSES:
-        key = f"class {name}"
-        if key not in sections:
-            raise ParseError(f"{path}: section {key} is missing")
-        paths = parse_paths(sections[key], str(path))
-        result[name] = min(paths, key=lambda p: p["slack"]) if paths else None
-    return result
-
-
-def unit_paths(path):
-    sections = split_sections(path)
-    result = {}
-    for title, lines in sections.items():
-        if title == "end":
-            continue
-        if not title.startswith("unit "):
-            raise ParseError(f"{path}: unexpected section {title}")
-        paths = parse_paths(lines, str(path))
-        result[title[len("unit "):]] = min(paths, key=lambda p: p["slack"]) if paths else None
-    if not result:
-        raise ParseError(f"{path}: no unit sections")
-    return result
-
-
-def group_slacks(path):
-    sections = split_sections(path)
-    result = {}
-    for delay in ("max", "min"):
-        key = f"groups {delay}"
-        if key not in sections:
-            raise ParseError(f"{path}: section {key} is missing")
-        groups = {}
-        for number, line in sections[key]:
-            stripped = line.strip()
-            if not stripped or RE_RULE.match(stripped) or stripped.split() == ["Group", "Slack"]:
-                continue
-            if stripped == "No paths found.":
-                continue
-            match = RE_GROUP_SLACK.match(stripped)
-            if not match:
-                raise ParseError(f"{path}:{number}: cannot parse: {stripped}")
-            value = match.group(2)
-            groups[match.group(1)] = float("inf") if value == "INF" else float(value)
-        result[delay] = groups
-    return result
-
-
-def failing_paths(path):
-    if not path.is_file():
-        raise ParseError(f"missing report {path}")
-    lines = list(enumerate(path.read_text().splitlines(), 1))
-    return parse_paths(lines, str(path))
-
-
-# ----------------------------------------------------------------------------
-# Synthesis statistics
-# ----------------------------------------------------------------------------
-def synth_stats(path):
-    if not path.is_file():
-        raise ParseError(f"missing report {path}")
-    text = path.read_text().splitlines()
-    cells = None
-    area = None
-    macros = {}
-    for number, line in enumerate(text, 1):
-        match = RE_AREA.search(line)
-        if match:
-            area = float(match.group(2))
-            continue
-        match = RE_CELLS.match(line)
-        if match:
-            cells = int(match.group(1))
-            continue
-        match = RE_CELL_ROW.match(line)
-        if match and match.group(2).startswith("fake"):
-            macros[match.group(2)] = macros.get(match.group(2), 0) + int(match.group(1))
-    if cells is None or area is None:
-        raise ParseError(f"{path}: cell count or area not found")
-    return cells, area, macros
-
-
-def check_setup(path):
-    if not path.is_file():
-        raise ParseError(f"missing report {path}")
-    warnings = []
-    for line in path.read_text().splitlines():
-        match = RE_CHECK.match(line.strip())
-        if match:
-            warnings.append(f"{match.group(1)} {match.group(2)}")
-    return warnings
-
-
-# ----------------------------------------------------------------------------
-# Output
-# ----------------------------------------------------------------------------
-def slack_text(path):
-    return "none" if path is None else f"{path['slack']:.1f}"
+            raise ReportError(f"{path}:{number}: cannot parse: {line.strip()}")
+        if match["start"]:
+            where = f"{path}:{number}"
+            result.append({"start": match["start"], "cells": set(), "arrival": True, "where": where})
+        elif match["skip"] is None and not result:
+            raise ReportError(f"{path}:{number}: text outside a path: {line.strip()}")
+        elif match["arrival"]:
+            result[-1]["arrival"] = False
+        elif match["pin"] and result[-1]["arrival"] and match["cell"] not in ("in", "out", "inout"):
+            result[-1]["cells"].add(match["pin"].rsplit("/", 1)[0])
+        elif match["skip"] is None:
+            result[-1].update({key: match[key] for key in ("end", "group", "type", "slack") if match[key]})
+    for item in result:
+        if not all(key in item for key in ("end", "group", "type", "slack")):
+            raise ReportError(f"{item['where']}: path without endpoint, group, type or slack")
+        item["slack"] = float(item["slack"])
+        item["depth"] = len(item["cells"] - {item["start"], item["end"]})
+    return sorted(result, key=lambda item: item["slack"])
 
 
 def short(name, width):
     name = name.replace("\\", "")
-    return name if len(name) <= width else "..." + name[-(width - 3):]
+    return name if len(name) <= width else "..." + name[3 - width:]
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Summarize the synthesis and timing reports.")
-    parser.add_argument("build", type=Path, help="synthesis build folder (build/syn)")
-    args = parser.parse_args()
+def slack(path):
+    return "none" if path is None else f"{path['slack']:.1f}"
 
-    reports = args.build / "reports" / "asap7" / "tmu" / "base"
-    sta = args.build / "sta"
 
-    try:
-        cells, area, macros = synth_stats(reports / "synth_stat.txt")
-        classes = {}
-        groups = {}
-        failing = {}
-        for corner in CORNERS:
-            low = corner.lower()
-            for delay in ("max", "min"):
-                classes[corner, delay] = class_slacks(sta / f"{low}_{delay}_classes.rpt")
-                failing[corner, delay] = failing_paths(sta / f"{low}_{delay}_failing.rpt")
-            groups[corner] = group_slacks(sta / f"{low}_summary.rpt")
-        units_worst = unit_paths(sta / "wc_max_units.rpt")
-        warnings = check_setup(sta / "check_setup.rpt")
-    except ParseError as error:
-        print(f"FAIL: {error}")
-        return 1
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+parser = argparse.ArgumentParser(description="Summarize the synthesis and timing reports.")
+parser.add_argument("build", type=Path, help="synthesis build folder (build/syn)")
+build = parser.parse_args().build
+sta = build / "sta"
+try:
+    stat = build / "reports/asap7/tmu/base/synth_stat.txt"
+    text = "\n".join(line for _, line in read(stat))
+    cells = re.search(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells$", text, re.M)
+    area = re.search(r"Chip area for (?:top )?module '\\?\S+':\s*([\d.]+)", text)
+    if not cells or not area:
+        raise ReportError(f"{stat}: cell count or area not found")
+    macros = {}
+    for count, name in re.findall(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?(fake\S+)$", text, re.M):
+        macros[name] = macros.get(name, 0) + int(count)
 
-    # Synthesis
-    print("Synthesis of tmu_top on ASAP7")
-    print(f"  {'cells':<24}{cells:>12}")
-    print(f"  {'area (um^2)':<24}{area:>12.1f}")
-    detail = ", ".join(f"{name} x{count}" for name, count in sorted(macros.items()))
-    print(f"  {'macros':<24}{sum(macros.values()):>12}  {detail}")
-    print()
-
-    # Worst slack per class
-    print("Worst slack per class (ps)")
-    head = "".join(f"{corner + ' ' + kind:>12}" for corner in CORNERS for kind in ("setup", "hold"))
-    print(f"  {'class':<16}{head}")
-    for name in CLASSES:
-        row = "".join(f"{slack_text(classes[corner, delay][name]):>12}"
-                      for corner in CORNERS for delay in ("max", "min"))
-        print(f"  {name:<16}{row}")
-    print()
-
-    print("Worst slack per path group (ps)")
+    classes, groups, failing = {}, {}, {}
     for corner in CORNERS:
-        for delay, kind in (("max", "setup"), ("min", "hold")):
-            items = ", ".join(f"{group} {value:.1f}" for group, value in groups[corner][delay].items())
-            print(f"  {corner} {kind:<6} {items if items else 'no paths'}")
-    print()
+        summary = sta / f"{corner.lower()}_summary.rpt"
+        summary_sections = sections(summary, ["groups max", "groups min"])
+        for delay, _ in CHECKS:
+            report = sta / f"{corner.lower()}_{delay}_classes.rpt"
+            found = sections(report, [f"class {name}" for name in CLASSES])
+            for name in CLASSES:
+                classes[corner, delay, name] = (paths(report, found[f"class {name}"]) or [None])[0]
+            report = sta / f"{corner.lower()}_{delay}_failing.rpt"
+            failing[corner, delay] = paths(report, read(report))
+            groups[corner, delay] = []
+            for number, line in summary_sections[f"groups {delay}"]:
+                match = GROUP_LINE.fullmatch(line.strip())
+                if not match:
+                    raise ReportError(f"{summary}:{number}: cannot parse: {line.strip()}")
+                if match["group"]:
+                    groups[corner, delay].append(f"{match['group']} {float(match['slack']):.1f}")
 
-    # Failing endpoints
-    print("Failing endpoints (reported up to 400 per path group)")
-    for corner in CORNERS:
-        for delay, kind in (("max", "setup"), ("min", "hold")):
-            paths = failing[corner, delay]
-            worst = min((p["slack"] for p in paths), default=None)
-            worst_text = "-" if worst is None else f"{worst:.1f}"
-            print(f"  {corner} {kind:<6} {len(paths):>6} endpoints, worst {worst_text}")
-    print()
+    report = sta / "wc_max_units.rpt"
+    units = {title: paths(report, lines) for title, lines in sections(report, []).items() if title != "end"}
+    if not units or any(not title.startswith("unit ") for title in units):
+        raise ReportError(f"{report}: no unit sections, or a section that is not a unit")
+    warnings = [re.match(r"Warning: There (?:is|are) (\d+ .+)\.$", line)
+                for _, line in read(sta / "check_setup.rpt")]
+except ReportError as error:
+    print(f"FAIL: {error}")
+    sys.exit(1)
 
-    setup = sorted(failing["WC", "max"], key=lambda p: p["slack"])
-    print(f"Top {TOP_PATHS} failing setup paths, WC")
-    if not setup:
-        print("  none")
-    else:
-        print(f"  {'slack':>8} {'depth':>5}  {'startpoint':<48} endpoint")
-        for path in setup[:TOP_PATHS]:
-            print(f"  {path['slack']:>8.1f} {path['depth']:>5}  {short(path['start'], 48):<48} "
-                  f"{short(path['end'], 60)}")
-    print()
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+print("Synthesis of tmu_top on ASAP7")
+print(f"  {'cells':<24}{int(cells.group(1)):>12}")
+print(f"  {'area (um^2)':<24}{float(area.group(1)):>12.1f}")
+print(f"  {'macros':<24}{sum(macros.values()):>12}  "
+      + ", ".join(f"{name} x{count}" for name, count in sorted(macros.items())))
 
-    print("Worst failing setup path per unit of the endpoint, WC")
-    units = {}
-    for path in setup:
-        units.setdefault(unit_of(path["end"]), []).append(path)
-    if not units:
-        print("  none")
-    for unit, paths in sorted(units.items(), key=lambda item: item[1][0]["slack"]):
-        worst = paths[0]
-        print(f"  {unit:<28} {len(paths):>5} endpoints  worst {worst['slack']:>8.1f}  "
-              f"depth {worst['depth']:>3}  from {short(worst['start'], 50)}")
-    print()
+print("\nWorst slack per class (ps)")
+print(f"  {'class':<16}" + "".join(f"{corner + ' ' + kind:>12}" for corner in CORNERS for _, kind in CHECKS))
+for name in CLASSES:
+    print(f"  {name:<16}" + "".join(f"{slack(classes[corner, delay, name]):>12}"
+                                    for corner in CORNERS for delay, _ in CHECKS))
 
-    print("Worst setup path into every unit, WC")
-    print(f"  {'unit':<44} {'slack':>8} {'depth':>5}  startpoint")
-    ranked = sorted(units_worst.items(),
-                    key=lambda item: float("inf") if item[1] is None else item[1]["slack"])
-    for unit, path in ranked:
-        if path is None:
-            print(f"  {short(unit, 44):<44} {'none':>8}")
-            continue
-        print(f"  {short(unit, 44):<44} {path['slack']:>8.1f} {path['depth']:>5}  "
-              f"{short(path['start'], 56)}")
-    print()
+print("\nWorst slack per path group (ps)")
+for corner in CORNERS:
+    for delay, kind in CHECKS:
+        print(f"  {corner} {kind:<6} {', '.join(groups[corner, delay]) or 'no paths'}")
 
-    if warnings:
-        print("check_setup")
-        for warning in warnings:
-            print(f"  {warning}")
-    return 0
+print("\nFailing endpoints (reported up to 400 per path group)")
+for corner in CORNERS:
+    for delay, kind in CHECKS:
+        found = failing[corner, delay]
+        print(f"  {corner} {kind:<6} {len(found):>6} endpoints, worst {slack(found[0]) if found else '-'}")
 
+setup = failing["WC", "max"]
+print("\nTop 10 failing setup paths, WC")
+print(f"  {'slack':>8} {'depth':>5}  {'startpoint':<48} endpoint" if setup else "  none")
+for path in setup[:10]:
+    print(f"  {path['slack']:>8.1f} {path['depth']:>5}  {short(path['start'], 48):<48} "
+          f"{short(path['end'], 60)}")
 
-if __name__ == "__main__":
-    sys.exit(main())
+print("\nWorst failing setup path per unit of the endpoint, WC")
+by_unit = {}
+for path in setup:
+    by_unit.setdefault(path["end"].replace("\\", "").rpartition(".")[0] or "(top)", []).append(path)
+for unit, found in by_unit.items():
+    print(f"  {unit:<28} {len(found):>5} endpoints  worst {found[0]['slack']:>8.1f}  "
+          f"depth {found[0]['depth']:>3}  from {short(found[0]['start'], 50)}")
+if not by_unit:
+    print("  none")
+
+print("\nWorst setup path into every unit, WC")
+print(f"  {'unit':<44} {'slack':>8} {'depth':>5}  startpoint")
+for title, found in sorted(units.items(), key=lambda item: item[1][0]["slack"] if item[1] else float("inf")):
+    detail = f" {found[0]['depth']:>5}  {short(found[0]['start'], 56)}" if found else ""
+    print(f"  {short(title[5:], 44):<44} {slack(found[0] if found else None):>8}{detail}")
+
+if any(warnings):
+    print("\ncheck_setup\n" + "\n".join(f"  {match.group(1)}" for match in warnings if match))
