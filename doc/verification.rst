@@ -74,26 +74,41 @@ zero.
 A guard error discards the attempt and arms the repetition again, with the
 timing of section 6.4 of the specification. The model watches cycles R to R+3
 of every release of the attempt, also after the line has captured, and counts
-the discarded attempts for the summary. Where the specification leaves an
-outcome open, the model reads it as given in the following table. Each of
-these cases gives a warning, so a case relies on one of them only where it
-declares it.
+the discarded attempts for the summary. A guard error seen in cycle g closes
+every window of the attempt with cycle g. The outcomes where a retry meets an
+abort, an expiry or a further rise are given in the following table.
 
-.. list-table:: Readings of the retry rules
+.. list-table:: Retry outcomes
    :header-rows: 1
 
    * - Case
-     - Model reading
+     - Outcome
+     - Rule
+   * - abort or expiry in cycle g
+     - the job ends, the attempt is not counted, a missing-edge error names
+       the lowest line not captured by cycle g
+     - 6.4
    * - abort or expiry in the discard cycle g+1
-     - the attempt is discarded and counted, the job ends instead of the retry
-   * - expiry in the discard or the retry cycle
-     - the missing-edge error names line 0
-   * - guard error in the cycle of expiry
-     - the job ends without a discard, the attempt is not counted
-   * - rise in the discard cycle inside a window of the discarded attempt
-     - no further guard error
+     - the job ends, the attempt is not counted, a missing-edge error names
+       the lowest line not captured by cycle g+1 (line 0 when every line has
+       captured)
+     - 6.4
+   * - abort or expiry in the retry cycle g+2
+     - the job ends, the attempt is counted, a missing-edge error names line 0
+     - 6.4
+   * - rise in cycle g+1 inside a window of the attempt
+     - no guard error, and the rise is not counted
+     - 6.4
+   * - capture in the cycle of expiry
+     - the repetition completes only when each line has captured, no guard
+       error is seen or pending and R+3 of every release is reached
+     - 6.3
    * - abort in the cycle in which a repetition other than the last completes
      - the measurement is kept and the job ends aborted
+     - model reading
+
+The specification does not settle the last row. The model gives a warning for
+it, so a case relies on it only where it declares it.
 
 A measurement carries a coarse error when a line's main-domain rise is seen in
 a cycle from A-4 to B+8 of a phase-shifted reset (A is the cycle after the
@@ -616,9 +631,13 @@ sections and design-review findings that they show.
      - abort in the retry cycle g+2, the discarded attempt counted
      - 6.4, 6.5, 12
    * - ``guard_retry_abort_discard``
-     - abort in the discard cycle g+1, the discarded attempt counted as the
-       model reads section 6.4
+     - abort in the discard cycle g+1, no discarded attempt counted
      - 6.4, 6.5, 12
+   * - ``guard_retry_expiry_g1``
+     - start guard error in R+3 and expiry in g+1, stop seen in g+1 (line 0
+       named) and in g+2 (line 1 named), no discarded attempt, relies on a
+       capture being seen one clock after its word
+     - 6.3, 6.4, 10
 
 5.2 Full-Size Runs
 ------------------

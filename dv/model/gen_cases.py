@@ -587,7 +587,7 @@ def case_guard_retry_timeout(b):
     b.pulse(channel(ch), fs(arm + 80.4), fs(8.0))
     b.read(700, tm.REG_ERR_INFO)
     b.read(700, tm.REG_ERR_FLAGS)
-    b.intended += ["line 1 guard error while settling", "expiry in the retry cycle"]
+    b.intended.append("line 1 guard error while settling")
     b.end = 800
 
 
@@ -613,12 +613,34 @@ def retry_abort(b, tag, lag):
 
 def case_guard_retry_abort(b):
     retry_abort(b, 0xDC, 2)
-    b.intended.append("abort in the retry cycle")
 
 
 def case_guard_retry_abort_discard(b):
     retry_abort(b, 0xDD, 1)
-    b.intended.append("abort in the discard cycle")
+
+
+def case_guard_retry_expiry_g1(b):
+    # Start ordinal 2 holds line 0 until the first start pulse has fallen.
+    # The second start rise is seen in R+3 of that release (cycle g) and the
+    # repetition expires in g+1. The first job sees its stop in g+1, so every
+    # line has captured and line 0 is named. The second sees it in g+2 and
+    # names line 1. Neither counts a discarded attempt, and the stop rise in
+    # g+1 lies in line 1's window but gives no guard error.
+    timeout = 23
+    for index, lag in enumerate((1, 2)):
+        trigger = 100 + 200 * index
+        release = trigger_job(b, trigger, ahead=25, mode=2, start=START_CH[:3] + (2,), stop=STOP_CH,
+                              reps=1, timeout=timeout, tag=0xDE + index)
+        arm = release - 1
+        b.pulse(channel(START_CH), seen_at(arm + 10), fs(8.0))
+        guard = arm + 22
+        b.pulse(channel(START_CH), seen_at(guard), fs(8.0))
+        b.pulse(channel(STOP_CH), seen_at(guard + lag), fs(8.0))
+        b.read(trigger + 100, tm.REG_ERR_INFO)
+        b.read(trigger + 100, tm.REG_ERR_FLAGS)
+        b.write(trigger + 110, tm.REG_ERR_INFO, 0)
+    b.intended += ["line 0 guard error", "captured close to the timeout"]
+    b.end = 500
 
 
 def case_queue_full(b):
@@ -1197,6 +1219,8 @@ def case_list(profiles):
         ("guard_retry_timeout", "retries that meet the timeout of their repetition", case_guard_retry_timeout),
         ("guard_retry_abort", "abort in the retry cycle of a retry", case_guard_retry_abort),
         ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
+        ("guard_retry_expiry_g1", "expiry in the discard cycle of a retry, stop captured in it",
+         case_guard_retry_expiry_g1),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

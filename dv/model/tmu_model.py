@@ -722,7 +722,6 @@ class Model:
 
     def discard_attempt(self, job, cycle):
         """Close every line and drop the captures of a guard-flagged attempt."""
-        job.discard_at = None
         job.rearm_at = cycle + 1
         job.windows = []
         job.rep_retries += 1
@@ -751,18 +750,6 @@ class Model:
                 missing = line
         return 0 if missing is None else missing
 
-    def end_in_retry(self, job, cycle, abort, expiry, step):
-        """An abort or expiry in the discard or retry cycle ends the job instead."""
-        if abort:
-            self.warn(cycle, f"abort in the {step} cycle of a retry")
-            self.end_job(cycle, rec.ERR_ABORTED, 0)
-            return True
-        if cycle >= expiry:
-            self.warn(cycle, f"expiry in the {step} cycle of a retry")
-            self.end_job(cycle, rec.ERR_MISSING_EDGE, 0)
-            return True
-        return False
-
     # ------------------------------------------------------------------------
     # Sequencer, one cycle of the running job
     # ------------------------------------------------------------------------
@@ -785,18 +772,26 @@ class Model:
                 self.end_job(cycle, rec.ERR_ABORTED, 0)
             return
 
-        # Discard in g+1 and retry in g+2 after a guard error seen in g
+        # Discard in g+1 and retry in g+2 after a guard error seen in g. An
+        # abort or expiry in either cycle ends the job instead, and one in g+1
+        # leaves the attempt uncounted with its captures still named.
         expiry = job.rep_arm + job.timeout
         if job.discard_at == cycle:
-            for line, release in job.windows:
-                if release <= cycle < release + GUARD_CYCLES and self.rise_seen(line, cycle):
-                    self.warn(cycle, f"line {line} rise in the discard cycle inside its guard window")
-            self.discard_attempt(job, cycle)
-            self.end_in_retry(job, cycle, abort, expiry, "discard")
+            job.discard_at = None
+            if abort:
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
+            elif cycle >= expiry:
+                self.end_job(cycle, rec.ERR_MISSING_EDGE, self.missing_line(job, cycle, expiry))
+            else:
+                self.discard_attempt(job, cycle)
             return
         if job.rearm_at == cycle:
             job.rearm_at = None
-            if self.end_in_retry(job, cycle, abort, expiry, "retry"):
+            if abort:
+                self.end_job(cycle, rec.ERR_ABORTED, 0)
+                return
+            if cycle >= expiry:
+                self.end_job(cycle, rec.ERR_MISSING_EDGE, 0)
                 return
             self.arm_attempt(job, cycle)
 
@@ -813,7 +808,6 @@ class Model:
             if abort:
                 self.end_job(cycle, rec.ERR_ABORTED, 0)
             elif cycle >= expiry:
-                self.warn(cycle, "guard error in the cycle of expiry")
                 self.end_job(cycle, rec.ERR_MISSING_EDGE, self.missing_line(job, cycle, expiry))
             else:
                 job.discard_at = cycle + 1

@@ -42,9 +42,8 @@ EXCLUDING_FLAGS = FLAG_RANGE | FLAG_COARSE
 
 
 def flags_code(flags):
-    """Record code of a measurement: range, then coarse, guard and code."""
-    for flag, code in ((FLAG_RANGE, ERR_RANGE), (FLAG_COARSE, ERR_COARSE),
-                       (FLAG_GUARD, ERR_GUARD), (FLAG_CODE, ERR_CODE)):
+    """Record code of a measurement: range, then coarse and code."""
+    for flag, code in ((FLAG_RANGE, ERR_RANGE), (FLAG_COARSE, ERR_COARSE), (FLAG_CODE, ERR_CODE)):
         if flags & flag:
             return code
     return ERR_NONE
