@@ -558,8 +558,9 @@ line's synchronized level, which is the selected channel after invert.
 1. Armed, the line counts ORDINAL-1 rises.
 2. It then waits until its level is seen low and releases the clear in the
    next cycle (cycle R).
-3. It captures the first word after R with any tap set. The capture's rise
-   must be seen between one cycle before and one cycle after the cycle in which
+3. It captures the first word after R with any tap set. A word presented in
+   cycle n is seen as the capture in cycle n+1. The capture's rise must be
+   seen between one cycle before and one cycle after the cycle in which
    the capture is seen. Its main-domain stamp is the coarse count in that cycle.
 4. It closes the clear in the cycle after the capture is seen.
 
