@@ -138,8 +138,6 @@ with an error when a case has a warning that it does not declare as intended.
      - Model value
    * - CMD access phase to the job leaving the queue
      - 2 clocks
-   * - word of a capture to the capture being seen
-     - 1 clock
    * - end of a job to the next job leaving the queue
      - 2 clocks
    * - end of a job to the lines returning to calibration
