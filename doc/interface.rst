@@ -980,6 +980,8 @@ Requests that meet on one resource resolve as follows.
      - ordered by APB, one access at a time
    * - abort in or after the cycle the last repetition completes
      - no effect on that job
+   * - abort in the cycle another repetition completes
+     - that repetition is reported and summarized, and the job ends aborted
    * - abort in the cycle a job leaves the queue
      - that job ends aborted, with no measurement
    * - abort in the cycle a timeout expires
