@@ -105,10 +105,10 @@ abort, an expiry or a further rise are given in the following table.
      - 6.3
    * - abort in the cycle in which a repetition other than the last completes
      - the measurement is kept and the job ends aborted
-     - model reading
+     - 12
 
-The specification does not settle the last row. The model gives a warning for
-it, so a case relies on it only where it declares it.
+The model still gives a warning for the last row, so a case relies on it only
+where it declares it.
 
 A measurement carries a coarse error when a line's main-domain rise is seen in
 a cycle from A-4 to B+8 of a phase-shifted reset (A is the cycle after the
