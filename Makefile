@@ -80,3 +80,8 @@ synth:
 	STA_NETLIST=$(SYN_NETLIST) STA_SDC=$(abspath syn/tmu.sdc) STA_REPORTS=$(SYN_BUILD)/sta \
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(SYN_BUILD)
+
+# ----------------------------------------------------------------------------
+# Layout of every unit on ASAP7
+# ----------------------------------------------------------------------------
+include syn/pnr.mk

@@ -1,9 +1,12 @@
 # ============================================================================
-# config.mk : OpenROAD flow configuration of tmu_top on ASAP7
+# config.mk : OpenROAD flow configuration, whole block or one unit
 # ============================================================================
 
+# TMU_UNIT names the module that is built. The whole block is the default.
+TMU_UNIT                   ?= tmu_top
+
 export PLATFORM             = asap7
-export DESIGN_NAME          = tmu_top
+export DESIGN_NAME          = $(TMU_UNIT)
 export DESIGN_NICKNAME      = tmu
 
 # ----------------------------------------------------------------------------
@@ -43,10 +46,45 @@ export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ----------------------------------------------------------------------------
-# Floorplan
+# Floorplan, per unit where the default does not fit
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION     = 40
+# The calibration unit has a fixed die so that its nine macros keep wide
+# channels. Rows under 14 um beside a macro get no tap cells.
+UTILIZATION_default         = 40
+DENSITY_default             = 0.55
+DIE_tmu_cal                 = 0 0 130 130
+CORE_tmu_cal                = 5 5 125 125
+
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
-export PLACE_DENSITY        = 0.55
+export PLACE_DENSITY        = $(or $(DENSITY_$(TMU_UNIT)),$(DENSITY_default))
 export MACRO_PLACE_HALO     = 2 2
+
+ifneq ($(DIE_$(TMU_UNIT)),)
+export DIE_AREA             = $(DIE_$(TMU_UNIT))
+export CORE_AREA            = $(CORE_$(TMU_UNIT))
+else
+export CORE_UTILIZATION     = $(or $(UTILIZATION_$(TMU_UNIT)),$(UTILIZATION_default))
+endif
+
+# ----------------------------------------------------------------------------
+# Reduced sizes, per unit
+# ----------------------------------------------------------------------------
+# Pairs of parameter and value for a unit too large to lay out whole.
+export VERILOG_TOP_PARAMS   = $(PARAMS_$(TMU_UNIT))
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The level window of tmu_coarse is narrow against the spread of buffer delay
+# between the corners. Its hold repair may use the whole setup slack.
+SETUP_MARGIN_default        = 20
+SETUP_MARGIN_tmu_coarse     = 0
+
+export NUM_CORES           := $(shell nproc)
+export TNS_END_PERCENT      = 100
+export SETUP_SLACK_MARGIN   = $(or $(SETUP_MARGIN_$(TMU_UNIT)),$(SETUP_MARGIN_default))
+export HOLD_SLACK_MARGIN    = 10
+
+# Reports of both corners after extraction
+export POST_FINAL_REPORT_TCL = $(TMU_ROOT)/syn/pnr_corners.tcl

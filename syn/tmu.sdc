@@ -1,8 +1,6 @@
 # ============================================================================
-# tmu.sdc : timing constraints of tmu_top, ASAP7 units (ps)
+# tmu.sdc : timing constraints of the block or a unit, ASAP7 units (ps)
 # ============================================================================
-
-current_design tmu_top
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -15,34 +13,71 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Same PLL, same frequency, a quarter period later. No clock groups are set,
 # so every crossing is timed: a quarter period from clk to clk_ps and three
 # quarters from clk_ps to clk. The crossings are flop to flop by design.
-create_clock -name clk_ps -period $clk_period \
-  -waveform [list $quarter [expr {$quarter + $clk_period / 2.0}]] [get_ports clk_ps_i]
+set ps_clock_ports [get_ports -quiet clk_ps_i]
+if {[llength $ps_clock_ports] > 0} {
+  create_clock -name clk_ps -period $clk_period \
+    -waveform [list $quarter [expr {$quarter + $clk_period / 2.0}]] $ps_clock_ports
+}
 
 set_clock_uncertainty 25 [all_clocks]
 
 # ----------------------------------------------------------------------------
-# Synchronous inputs and outputs, main clock
+# Port classes
 # ----------------------------------------------------------------------------
+# The selected levels from the timing macro enter the block as line_level_i
+# and the coarse unit as level_i. Elsewhere level_i is a synchronized level.
+set level_pattern [dict create tmu_top {line_level_i[*]} tmu_coarse {level_i[*]}]
+set design        [current_design]
+set level_ports   {}
+if {[dict exists $level_pattern $design]} {
+  set level_ports [get_ports [dict get $level_pattern $design]]
+}
+
+set ps_ports      [get_ports -quiet rst_ps_ni]
+set special_names {}
+foreach port [concat $level_ports $ps_ports] {
+  lappend special_names [get_full_name $port]
+}
+
+set main_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact $special_names [get_full_name $port]] < 0} {
+    lappend main_inputs $port
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Inputs and outputs
+# ----------------------------------------------------------------------------
+# Every other port, the main reset included, is launched or captured by a
+# flop on clk in a neighbouring unit. The phase-shifted reset comes from a
+# flop on clk_ps. Port delays count from the clock at one flop of this
+# design, so that after clock tree synthesis the far flop is taken to sit at
+# the same insertion delay as this design's own sinks. Before that the
+# clocks are ideal and the reference adds nothing.
+proc reference_pin {clock} {
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      return $pin
+    }
+  }
+  error "no flop on clock $clock to time the ports from"
+}
+
 set io_max      [expr {0.30 * $clk_period}]
 set io_min      20
+set main_pin    [reference_pin clk]
 
-set sync_inputs [get_ports {psel_i penable_i pwrite_i paddr_i[*] pwdata_i[*] pstrb_i[*] \
-                            pprot_i[*] tready_i trigger_i line_word_i[*]}]
+set_input_delay  -max $io_max -clock clk -reference_pin $main_pin $main_inputs
+set_input_delay  -min $io_min -clock clk -reference_pin $main_pin $main_inputs
+set_output_delay -max $io_max -clock clk -reference_pin $main_pin [all_outputs]
+set_output_delay -min $io_min -clock clk -reference_pin $main_pin [all_outputs]
 
-set_input_delay  -max $io_max -clock clk $sync_inputs
-set_input_delay  -min $io_min -clock clk $sync_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
-
-# ----------------------------------------------------------------------------
-# Resets
-# ----------------------------------------------------------------------------
-# Both resets assert asynchronously and are released through the block's own
-# reset synchronizers, so only the recovery into the first stage is timed.
-set_input_delay  -max $io_max -clock clk    [get_ports rst_ni]
-set_input_delay  -min $io_min -clock clk    [get_ports rst_ni]
-set_input_delay  -max $io_max -clock clk_ps [get_ports rst_ps_ni]
-set_input_delay  -min $io_min -clock clk_ps [get_ports rst_ps_ni]
+if {[llength $ps_ports] > 0} {
+  set ps_pin [reference_pin clk_ps]
+  set_input_delay  -max $io_max -clock clk_ps -reference_pin $ps_pin $ps_ports
+  set_input_delay  -min $io_min -clock clk_ps -reference_pin $ps_pin $ps_ports
+}
 
 # ----------------------------------------------------------------------------
 # Selected levels from the timing macro
@@ -52,8 +87,10 @@ set_input_delay  -min $io_min -clock clk_ps [get_ports rst_ps_ni]
 # synchronizer capture window, stays below T/8 (347 ps). The macro matches its
 # tap-0 path to the middle of this window, so the path from the port to the
 # first synchronizer stage of either domain is held between these bounds.
-set level_ports [get_ports {line_level_i[*]}]
-
-set_input_delay  0 $level_ports
-set_max_delay    200 -from $level_ports
-set_min_delay    60  -from $level_ports
+# The bounds apply to the path alone. The tap-0 flops of the macro and the
+# synchronizers hang on the same clock tree, so its insertion delay cancels.
+if {[llength $level_ports] > 0} {
+  set_input_delay  0 $level_ports
+  set_max_delay    200 -ignore_clock_latency -from $level_ports
+  set_min_delay    60  -ignore_clock_latency -from $level_ports
+}

@@ -1,0 +1,123 @@
+# ============================================================================
+# pnr_corners.tcl : worst slacks per corner after extraction
+# ============================================================================
+
+# Run by the flow at the end of its final report, with the routed design and
+# its parasitics loaded. Writes 6_corners.rpt next to the flow's own reports.
+# The flow sources this file inside a procedure, so every write opens the
+# report again instead of keeping a channel in a variable.
+set corners_path $::env(REPORTS_DIR)/6_corners.rpt
+close [open $corners_path w]
+
+proc corner_line {text} {
+  set channel [open $::env(REPORTS_DIR)/6_corners.rpt a]
+  puts $channel $text
+  close $channel
+}
+
+proc corner_title {text} {
+  corner_line "==== $text"
+}
+
+proc worst_slack {corner delay} {
+  set ends [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1 \
+              -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return "none"
+  }
+  return [sta::format_time [[lindex $ends 0] slack] 1]
+}
+
+proc violators {corner delay} {
+  set ends [find_timing_paths -scenes $corner -path_delay $delay -slack_max 0 \
+              -group_path_count 1000000 -endpoint_path_count 1]
+  return [llength $ends]
+}
+
+# ----------------------------------------------------------------------------
+# Constraint coverage
+# ----------------------------------------------------------------------------
+corner_title "check_setup"
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops -multiple_clock \
+  -generated_clocks >> $corners_path
+
+# check_setup lists the level synchronizers as unconstrained endpoints,
+# although their path delay bounds time them, so each listed pin is kept only
+# if no timed path reaches it.
+set listed_path $::env(REPORTS_DIR)/6_unconstrained.txt
+check_setup -verbose -unconstrained_endpoints > $listed_path
+set listed_file [open $listed_path r]
+set listed [split [read $listed_file] "\n"]
+close $listed_file
+
+corner_title "unconstrained endpoints"
+foreach line $listed {
+  set name [string trim $line]
+  if {$name eq "" || [string match "Warning*" $name]} {
+    continue
+  }
+  set pin [get_pins -quiet $name]
+  if {$pin eq ""} {
+    set pin [get_ports -quiet $name]
+  }
+  if {$pin eq "" || [llength [find_timing_paths -to $pin -path_delay max]] == 0} {
+    corner_line $name
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Worst slack and failing endpoints
+# ----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  corner_title "corner $corner"
+  corner_line "setup_ws   [worst_slack $corner max]"
+  corner_line "hold_ws    [worst_slack $corner min]"
+  corner_line "setup_fail [violators $corner max]"
+  corner_line "hold_fail  [violators $corner min]"
+}
+
+# ----------------------------------------------------------------------------
+# Signal nets with two or more terminals and no wire
+# ----------------------------------------------------------------------------
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+corner_title "routing"
+corner_line "unrouted_nets $unrouted"
+
+# ----------------------------------------------------------------------------
+# Phase-shifted reset synchronizer of the main reset
+# ----------------------------------------------------------------------------
+# Present only in the coarse unit: the crossing from main_running_q into the
+# first stage, and the step from the first stage to the second.
+set flops       "ref_name =~ DFF*"
+set sync_first  [get_cells -quiet -filter $flops {u_coarse_ps.u_sync_main_reset.stage_q?0?*}]
+set sync_second [get_cells -quiet -filter $flops {u_coarse_ps.u_sync_main_reset.stage_q?1?*}]
+set running     [get_cells -quiet -filter $flops {main_running_q*}]
+set watched [list \
+  "main_running_q to synchronizer" $running     $sync_first \
+  "synchronizer first to second"   $sync_first  $sync_second]
+
+foreach {title from to} $watched {
+  if {[llength $from] != 1 || [llength $to] != 1} {
+    continue
+  }
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      corner_title "path $title, $corner $delay"
+      report_checks -scenes $corner -path_delay $delay -from $from -to $to -digits 1 \
+        -no_line_splits >> $corners_path
+    }
+  }
+}
+
+corner_title "end"
