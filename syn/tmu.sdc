@@ -89,8 +89,10 @@ if {[llength $ps_ports] > 0} {
 # first synchronizer stage of either domain is held between these bounds.
 # The bounds apply to the path alone. The tap-0 flops of the macro and the
 # synchronizers hang on the same clock tree, so its insertion delay cancels.
+# The paths get a group of their own, named without a space for the reports.
 if {[llength $level_ports] > 0} {
   set_input_delay  0 $level_ports
   set_max_delay    200 -ignore_clock_latency -from $level_ports
   set_min_delay    60  -ignore_clock_latency -from $level_ports
+  group_path       -name level_window -from $level_ports
 }
