@@ -12,10 +12,8 @@ CORNERS = ("WC", "BC")
 STAGE_DIR = Path("asap7/tmu/base")
 SECTIONS = ["check_setup", "unconstrained endpoints", "routing", "end"] + \
     [f"corner {corner}" for corner in CORNERS]
-RE_ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
-RE_UNITS = re.compile(r"^UNITS DISTANCE MICRONS (\d+) ;$")
-RE_DIE = re.compile(r"^DIEAREA \( (-?\d+) (-?\d+) \) \( (-?\d+) (-?\d+) \) ;$")
-COLUMNS = [("unit", 18), ("commit", 8), ("cells", 7), ("area", 9), ("die", 12), ("runtime", 8)] + \
+CORNER_KEYS = ("setup_ws", "hold_ws", "setup_fail", "hold_fail")
+COLUMNS = [("unit", 18), ("commit", 8), ("cells", 7), ("area", 9), ("die area", 10)] + \
     [(f"{corner} {kind}", 9) for corner in CORNERS for kind in ("setup", "hold")] + \
     [("drc", 5), ("unrouted", 9), ("result", 0)]
 
@@ -40,17 +38,16 @@ def metric(path, key):
 def sections(path):
     parts, name = {}, None
     for line in read(path).splitlines():
-        title = re.match(r"^==== (.+)$", line)
-        if title:
-            name = title.group(1)
+        if line.startswith("==== "):
+            name = line[5:]
             parts[name] = []
         elif name is None:
             raise Miss(f"{path}: text before the first section")
         elif line.strip():
             parts[name].append(line.strip())
-    missing = [name for name in SECTIONS if name not in parts]
-    if missing:
-        raise Miss(f"{path}: no section '{missing[0]}'")
+    for name in SECTIONS:
+        if name not in parts:
+            raise Miss(f"{path}: no section '{name}'")
     return parts
 
 
@@ -61,53 +58,32 @@ def numbers(lines, keys, where):
         if len(fields) != 2 or not re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
             raise Miss(f"{where}: cannot parse '{line}'")
         found[fields[0]] = float(fields[1])
-    missing = [key for key in keys if key not in found]
-    if missing:
-        raise Miss(f"{where}: no {missing[0]}")
+    for key in keys:
+        if key not in found:
+            raise Miss(f"{where}: no {key}")
     return found
 
 
-def runtime(logs):
-    seconds = 0.0
-    for path in sorted(path for path in logs.glob("[1-6]_*.log") if ".tmp." not in path.name):
-        times = [match for match in map(RE_ELAPSED.match, read(path).splitlines()) if match]
-        if not times:
-            raise Miss(f"{path}: no elapsed time")
-        seconds += sum(int(time[1] or 0) * 3600 + int(time[2]) * 60 + float(time[3]) for time in times)
-    return f"{int(seconds // 3600)}:{int(seconds % 3600 // 60):02d}"
-
-
-def die_size(path):
-    text = read(path).splitlines()
-    scale = next(filter(None, map(RE_UNITS.match, text)), None)
-    die = next(filter(None, map(RE_DIE.match, text)), None)
-    if not scale or not die:
-        raise Miss(f"{path}: no units or die area")
-    x0, y0, x1, y1 = (int(die[index]) / int(scale[1]) for index in range(1, 5))
-    return f"{x1 - x0:.1f}x{y1 - y0:.1f}"
-
-
 def check_unit(run):
-    logs, reports, results = (run / kind / STAGE_DIR for kind in ("logs", "reports", "results"))
-    commit = read(run / "src" / "commit.txt") or "(empty)"
-    row = {"commit": commit[:7], "die": die_size(results / "6_final.def"), "runtime": runtime(logs)}
-    row["cells"] = metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell")
-    row["area"] = float(metric(logs / "6_report.json", "finish__design__instance__area"))
-    row["drc"] = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-
+    logs, reports = (run / kind / STAGE_DIR for kind in ("logs", "reports"))
+    row = {"commit": read(run / "src" / "commit.txt")[:7] or "(empty)",
+           "cells": metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell"),
+           "area": float(metric(logs / "6_report.json", "finish__design__instance__area")),
+           "die area": float(metric(logs / "6_report.json", "finish__design__die__area")),
+           "drc": metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")}
     path = reports / "6_corners.rpt"
     parts = sections(path)
     misses = [f"{len(parts[name])} lines of {name}"
               for name in ("check_setup", "unconstrained endpoints") if parts[name]]
     for corner in CORNERS:
-        found = numbers(parts[f"corner {corner}"], ("setup_ws", "hold_ws", "setup_fail", "hold_fail"), path)
+        found = numbers(parts[f"corner {corner}"], CORNER_KEYS, path)
         for kind in ("setup", "hold"):
             row[f"{corner} {kind}"] = found[f"{kind}_ws"]
             if found[f"{kind}_ws"] < 0 or found[f"{kind}_fail"] > 0:
                 misses.append(f"{corner} {kind}")
-    row["unrouted"] = int(numbers(parts["routing"], ("unrouted_nets",), path)["unrouted_nets"])
+    row["unrouted"] = int(numbers(parts["routing"], ["unrouted_nets"], path)["unrouted_nets"])
     misses += [name for name in ("drc", "unrouted") if row[name] != 0]
-    row["result"] = "pass" if not misses else "MISS " + ", ".join(misses)
+    row["result"] = "MISS " + ", ".join(misses) if misses else "pass"
     return row
 
 
@@ -125,10 +101,9 @@ def main():
             row = check_unit(home / unit)
         except Miss as error:
             row = {"result": f"FAIL {error}"}
-        row["unit"] = unit
         failed |= row["result"] != "pass"
-        text = {name: f"{item:+.1f}" if " " in name else f"{item:.1f}" if isinstance(item, float)
-                else str(item) for name, item in row.items()}
+        text = {name: f"{item:+.1f}" if name[:2] in CORNERS else f"{item:.1f}" if isinstance(item, float)
+                else str(item) for name, item in row.items()} | {"unit": unit}
         print("".join(f"{text.get(name, '-'):<{width}}" for name, width in COLUMNS).rstrip())
     return 1 if failed else 0
 
