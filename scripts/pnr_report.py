@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : pass or miss of each unit layout
+# ============================================================================
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+STAGE_DIR = Path("asap7/tmu/base")
+SECTIONS = ["check_setup", "unconstrained endpoints", "routing", "end"] + \
+    [f"corner {corner}" for corner in CORNERS]
+CORNER_KEYS = ("setup_ws", "hold_ws", "setup_fail", "hold_fail")
+COLUMNS = [("unit", 18), ("commit", 8), ("cells", 7), ("area", 9), ("die area", 10)] + \
+    [(f"{corner} {kind}", 9) for corner in CORNERS for kind in ("setup", "hold")] + \
+    [("drc", 5), ("unrouted", 9), ("result", 0)]
+
+
+class Miss(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Miss(f"missing {path}")
+    return path.read_text()
+
+
+def metric(path, key):
+    try:
+        return json.loads(read(path))[key]
+    except (json.JSONDecodeError, KeyError) as error:
+        raise Miss(f"{path}: no {key} ({error})")
+
+
+def sections(path):
+    parts, name = {}, None
+    for line in read(path).splitlines():
+        if line.startswith("==== "):
+            name = line[5:]
+            parts[name] = []
+        elif name is None:
+            raise Miss(f"{path}: text before the first section")
+        elif line.strip():
+            parts[name].append(line.strip())
+    for name in SECTIONS:
+        if name not in parts:
+            raise Miss(f"{path}: no section '{name}'")
+    return parts
+
+
+def numbers(lines, keys, where):
+    found = {}
+    for line in lines:
+        fields = line.split()
+        if len(fields) != 2 or not re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
+            raise Miss(f"{where}: cannot parse '{line}'")
+        found[fields[0]] = float(fields[1])
+    for key in keys:
+        if key not in found:
+            raise Miss(f"{where}: no {key}")
+    return found
+
+
+def check_unit(run):
+    logs, reports = (run / kind / STAGE_DIR for kind in ("logs", "reports"))
+    row = {"commit": read(run / "src" / "commit.txt")[:7] or "(empty)",
+           "cells": metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell"),
+           "area": float(metric(logs / "6_report.json", "finish__design__instance__area")),
+           "die area": float(metric(logs / "6_report.json", "finish__design__die__area")),
+           "drc": metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")}
+    path = reports / "6_corners.rpt"
+    parts = sections(path)
+    misses = [f"{len(parts[name])} lines of {name}"
+              for name in ("check_setup", "unconstrained endpoints") if parts[name]]
+    for corner in CORNERS:
+        found = numbers(parts[f"corner {corner}"], CORNER_KEYS, path)
+        for kind in ("setup", "hold"):
+            row[f"{corner} {kind}"] = found[f"{kind}_ws"]
+            if found[f"{kind}_ws"] < 0 or found[f"{kind}_fail"] > 0:
+                misses.append(f"{corner} {kind}")
+    row["unrouted"] = int(numbers(parts["routing"], ["unrouted_nets"], path)["unrouted_nets"])
+    misses += [name for name in ("drc", "unrouted") if row[name] != 0]
+    row["result"] = "MISS " + ", ".join(misses) if misses else "pass"
+    return row
+
+
+def main():
+    if len(sys.argv) < 2:
+        sys.exit("usage: pnr_report.py RUN_HOME [UNIT ...]")
+    home = Path(sys.argv[1])
+    units = sys.argv[2:] or sorted(path.name for path in home.glob("*") if (path / "logs").is_dir())
+    if not units:
+        sys.exit(f"FAIL: no runs in {home}")
+    print("".join(f"{name:<{width}}" for name, width in COLUMNS).rstrip())
+    failed = False
+    for unit in units:
+        try:
+            row = check_unit(home / unit)
+        except Miss as error:
+            row = {"result": f"FAIL {error}"}
+        failed |= row["result"] != "pass"
+        text = {name: f"{item:+.1f}" if name[:2] in CORNERS else f"{item:.1f}" if isinstance(item, float)
+                else str(item) for name, item in row.items()} | {"unit": unit}
+        print("".join(f"{text.get(name, '-'):<{width}}" for name, width in COLUMNS).rstrip())
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
