@@ -43,6 +43,10 @@ testbench models it.
   duty cycle and frequency, with edge polarity and ordinal per edge
 - Eight-deep job queue over APB4, up to 65,535 repetitions per job, a timeout
   per job, a trigger input that arms a job at a vector cycle, and abort
+- An attempt whose gate may have opened on a high level (a guard error) is
+  discarded and armed again within the repetition's own timeout, so a job
+  that completes returns exactly its repetitions, and the summary counts the
+  discarded attempts
 - Nutt interpolation with a linear table after reset and code-density
   calibration of 2^23 hits per line, ping-pong tables swapped only at job
   boundaries, and background recalibration
@@ -67,8 +71,8 @@ testbench models it.
 ## Running
 
 The EDA tools of the rtl-flow machine are used as installed (Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts), with
-Python 3 and NumPy.
+slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, Icarus
+Verilog 13), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
@@ -81,6 +85,8 @@ Python 3 and NumPy.
 | `make coverage` | line, branch and cover-point coverage of every test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners |
+| `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
+| `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
 
 ## Measured results
 
@@ -97,34 +103,47 @@ and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
 | two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
-| cells after synthesis | | 114,952 and 9 macros, 19,170 um^2 | `make synth` |
-| worst setup slack, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
-| worst hold slack before layout, slow and fast | 0 ps or more | -104 ps and -95 ps | `make synth` |
-| line and branch coverage | 90% | 99.8% of lines, 99.7% of branches | `make coverage` |
+| cells after synthesis | | 116,245 and 9 macros, 19,380 um^2 | `make synth` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
+| line and branch coverage | 90% | 99.8% of lines, 99.5% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
 
-The synthesis figures are for the netlist before placement, with ideal clocks
-and no wires. Setup closes with margin at both corners, so no path needed
-pipelining. The full design (about 115,000 cells) is too large for the
-stock flow in one piece, so `make pnr` will run at reduced sizes or unit by
-unit.
+The synthesis figures are for the whole block before placement, with ideal
+clocks and no wires. Hold is left to layout there.
+
+The whole block (about 116,000 cells) is too large for the stock flow in one
+piece, so `make pnr` lays out every unit of `tmu_top` on its own at full size,
+from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on `clk_i` and on the
+quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners, and
+`scripts/pnr_report.py` fails a run on any negative slack, router DRC
+violation, unrouted net, or missing or unreadable report. The two
+reset synchronizers of `tmu_top` get no run of their own, because they are
+the same two-flop chain as the synchronizers laid out in `tmu_coarse`. The
+following units were laid out by `make pnr-<unit>`, each with every net
+routed and no router DRC violation. The RTL and constraints of each run are
+those of this tree, except that the report group of the level-port paths was
+added to the SDC after the runs of `tmu_cal`, `tmu_stream_out` and
+`tmu_job_queue`, which have no level ports. Slacks are in ps.
+
+| Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tmu_cal` (nine macros) | 12,814 | +601.1 | +35.3 | +1012.5 | +9.3 | pass |
+| `tmu_therm_decoder` | 4,100 | +1285.9 | +26.7 | +1626.1 | +7.0 | pass |
+| `tmu_coarse` | 4,172 | +5.7 | +15.0 | +105.8 | +6.7 | pass |
+| `tmu_job_queue` | 4,760 | +1046.2 | +31.9 | +1543.1 | +13.7 | pass |
+| `tmu_stream_out` | 11,702 | +723.4 | +40.9 | +928.8 | +13.1 | pass |
+
+In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain now
+takes a main-domain data flop, and that path has +498 ps of setup slack at WC
+after layout. The hold slack between the two stages of the phase-shifted
+synchronizer is +16.7 ps at BC.
 
 ## Known issues
 
-- No layout has been run, and `make pnr` and the gate-level reset check from
-  X in Icarus do not exist yet. Hold slack before layout is negative on the
-  level ports (their 60 ps minimum delay is left to layout), on the macro
-  data and address pins (the macros' 50 ps hold time) and on inputs with the
-  20 ps minimum input delay. The phase-shifted reset synchronizer has 5.8 ps
-  of hold margin at the fast corner.
-- One data pin lies on the main reset tree (the phase-shifted copy of the
-  main reset in `tmu_coarse_ps`) with a quarter period of setup time. After
-  layout the tree's insertion delay will count against it.
-- A repetition armed after a stall for an assembler slot starts at a time the
-  sequencer cannot choose, and its edge may fall in the guard window. That
-  measurement then carries a guard error and is left out of the statistics.
-  The reference model accepts such a guard error only in the case that
-  declares it (`backpressure_long`).
+- The layouts of `tmu_stats`, `tmu_assembler` (about 35,000 cells each),
+  `tmu_edge_seq` and `tmu_regfile` have not finished, so `make pnr` has not
+  passed as a whole and release 1.0 is not reached. The gate-level case and
+  the reset check from X are not part of this tree yet.
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
   every second period. A frequency measurement at 40 MHz is therefore not
