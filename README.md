@@ -71,8 +71,8 @@ testbench models it.
 ## Running
 
 The EDA tools of the rtl-flow machine are used as installed (Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts, Icarus
-Verilog 13), with Python 3 and NumPy.
+slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts), with
+Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
