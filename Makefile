@@ -31,6 +31,7 @@ TOP_TESTS  :=
 -include dv/tb/top.mk
 -include dv/tests/targets.mk
 -include dv/coverage/coverage.mk
+-include dv/gate/gate.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)

@@ -916,3 +916,123 @@ line and branch coverage of each RTL file and in total and lists the lines
 not reached. It fails below 90% of lines or branches, on a cover point of
 section 6 that is not hit, and on any failed run. Exclusions are listed with
 their reasons in ``dv/coverage/exclusions.txt``.
+
+9. Gate-Level Checks
+====================
+
+Two checks run on the netlist that ``make synth`` writes
+(``build/syn/results/asap7/tmu/base/1_2_yosys.v``), which is synthesized at
+the shipped sizes (COARSE_W 24, CAL_HITS_LOG2 23). Neither target runs
+synthesis. Both fail when the netlist is missing. The standard cells are
+simulated with the RVT models and ``empty.v`` of the ASAP7 platform's
+``verilog/stdcell`` folder. The two macros are simulated with models of their
+own in ``dv/gate``, written from the pin lists and timing arcs of the
+platform's LEF and Liberty files and given in the following table.
+
+.. list-table:: Macro models
+   :header-rows: 1
+
+   * - Macro
+     - Ports
+     - Behaviour at a rising clock edge
+   * - ``fakeram7_256x32``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in`` (8), ``wd_in`` (32),
+       ``rd_out`` (32)
+     - with ``ce_in`` high, a write stores ``wd_in`` and a read loads
+       ``rd_out``. ``rd_out`` holds through writes and idle cycles.
+   * - ``fakeregfile_128x64``
+     - ``wclk``, ``wen_in``, ``waddr_in`` (7), ``wdata_in`` (64),
+       ``wmask_in`` (64), ``rclk``, ``ren_in``, ``raddr_in`` (7),
+       ``rdata_out`` (64)
+     - a write stores the bits selected by ``wmask_in``. A read loads
+       ``rdata_out`` and returns the old word when both ports meet on one
+       address at a shared edge. ``rdata_out`` holds while ``ren_in`` is low.
+
+In four-state simulation an unknown enable, write enable or address makes the
+read data unknown and the addressed word (every word, for an unknown address)
+unknown.
+
+9.1 Case on the Netlist
+-----------------------
+
+``make gate-sim`` runs one case through the top-level testbench of section 3
+on the netlist. No functional case is built at the shipped sizes, so
+``dv/gate/gate_case.py`` writes ``gate_cal_prop`` with the case builder of
+``gen_cases.py`` into ``build/gate/cases``. The case runs a calibration of
+2^23 hits per line with CAL_REPORT set, reads STATUS, and then runs one
+propagation-delay job (mode 2) of 16 repetitions on the calibrated tables.
+The start phases lie within 0.02 T of the arbiter decision bounds at 0, T/2,
+3T/4 and 7T/8. The run passes through the sequencer, the decoders, the coarse
+counters and arbiter, calibration and the table lookup, the multiplier,
+statistics and the stream, and it is checked by ``check.py`` like every case.
+
+``run_cases.py`` builds the simulator with the file list
+``build/gate/gate.f`` in place of ``rtl/tmu.f``. The list holds the cell
+models, the macro models, the netlist with its module renamed to
+``tmu_top_netlist``, and ``dv/gate/tmu_top.sv``, which stands in for the
+parameterized top that ``tb_top`` instantiates and stops the build when the
+case asks for other parameters. The stamp-pair signals that ``tb_top`` reads
+for a coverage count are tied low in it, because the netlist keeps no named
+net for them.
+
+Verilator evaluates the platform's table-based flop models (user-defined
+primitives) at about 50 clocks a second on this netlist, so a calibration
+would take about two days. The run therefore replaces the two flop cells that
+the netlist uses (``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) by
+two-state models in ``dv/gate``. Every combinational cell is the platform's
+own model. ``make gate-flops``, which ``gate-sim`` runs first, loads both the
+models and the platform's cells in Icarus and fails unless they give the same
+outputs over 20,000 random clock, data, reset and set steps. The simulator
+starts from random state (``+verilator+rand+reset+2``), which stands in for
+unknown values in a two-state simulator. The run is allowed
+``GATE_SIM_TIMEOUT`` seconds (14,400 by default).
+
+9.2 Reset from Unknown State
+----------------------------
+
+``make gate-reset`` simulates the netlist in Icarus with the platform's cell
+models, its flops included, so every flop and macro word starts unknown. The
+testbench ``dv/gate/tb_gate_reset.sv`` drives ``clk_i`` at 360 MHz and
+``clk_ps_i`` a quarter period later. Both resets are low from time 0 and rise
+at 8T + T/3, as in the top-level testbench. The APB is idle, ``tready_i`` is
+high, ``trigger_i`` is low, and the line words and levels are zero.
+
+From the release on, the following outputs are sampled at 15T/16 of every
+cycle for 257 cycles, which covers the first PREADY and the histogram clear of
+section 2.2 of the specification: ``pready_o``, ``pslverr_o``,
+``tvalid_o``, ``tlast_o``, ``irq_o`` and every bit of ``line_sel_o``,
+``line_invert_o``, ``line_osc_o`` and ``line_clear_o`` (26 bits). A bit that
+is X or Z in any cycle fails the check, and the log names it with its first
+cycle and the number of cycles in which it was unknown. ``prdata_o`` and
+``tdata_o`` are data and are not checked. The simulation is allowed
+``GATE_RESET_TIMEOUT`` seconds (1,800 by default).
+
+9.3 Results
+-----------
+
+The last runs were made on the netlist of 116,245 cells and nine macros that
+``make synth`` wrote from this tree. Their results are given in the following
+table.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time
+   * - ``gate-flops``
+     - pass, 20,000 steps with no difference
+     - under 1 s
+   * - ``gate-sim``
+     - pass, 21 records (829 beats) and both APB reads as predicted by the
+       model over 8,390,958 clocks
+     - 14 min to build, 38 min to simulate (about 3,700 clocks a second)
+   * - ``gate-reset``
+     - fail, ``tlast_o`` unknown in all 257 cycles from the release, the
+       other 25 bits known in every cycle
+     - 71 s, Icarus build included
+
+``tlast_o`` is the last-beat bit of the entry at the read pointer of the
+stream output FIFO in ``tmu_stream_out``. The FIFO storage has no reset, so
+the bit stays unknown until a beat has been written there. It is a known
+issue of the design and is listed among the known issues.

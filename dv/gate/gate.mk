@@ -1,0 +1,74 @@
+# ============================================================================
+# gate.mk : gate-level case run and reset check of the synthesized netlist
+# ============================================================================
+
+GATE_BUILD         := $(BUILD)/gate
+GATE_CELLS         =  $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACROS        := dv/gate/fakeram7_256x32.sv dv/gate/fakeregfile_128x64.sv
+GATE_FLOPS         := dv/gate/DFFHQx4_ASAP7_75t_R.sv dv/gate/DFFASRHQNx1_ASAP7_75t_R.sv
+GATE_CASE          := gate_cal_prop
+GATE_SIM_JOBS      ?= 4
+GATE_SIM_TIMEOUT   ?= 14400
+GATE_RESET_TIMEOUT ?= 1800
+ICARUS             ?= iverilog
+
+# run_cases.py builds with -Wno-fatal, which would turn the parameter check
+# of dv/gate/tmu_top.sv into a warning, so that check is made an error again.
+GATE_VFLAGS        ?= -Wno-SPECIFYIGN -Werror-USERFATAL
+
+# The netlist of make synth is required, not rebuilt here
+GATE_NEED_NETLIST = \
+	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FAIL: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }; \
+	test -s $(SYN_NETLIST) || { echo "FAIL: no netlist at $(SYN_NETLIST), run make synth first"; exit 1; }
+
+.PHONY: gate gate-flops gate-sim gate-reset
+gate: gate-sim gate-reset
+
+# ----------------------------------------------------------------------------
+# Two-state flop models against the platform's cells, Icarus
+# ----------------------------------------------------------------------------
+gate-flops:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FAIL: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	mkdir -p $(GATE_BUILD)
+	sed 's/^module \([A-Za-z0-9]*\)_ASAP7_75t_R /module \1_model /' $(GATE_FLOPS) > $(GATE_BUILD)/flop_models.sv
+	$(ICARUS) -g2012 -s tb_gate_flops -o $(GATE_BUILD)/flops.vvp dv/gate/tb_gate_flops.sv $(GATE_BUILD)/flop_models.sv \
+		$(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v > $(GATE_BUILD)/flops.build.log 2>&1 || \
+		{ tail -20 $(GATE_BUILD)/flops.build.log; echo "FAIL: Icarus build, see $(GATE_BUILD)/flops.build.log"; exit 1; }
+	set -o pipefail; timeout 300 vvp -n $(GATE_BUILD)/flops.vvp | tee $(GATE_BUILD)/flops.log || \
+		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
+	grep -q '^gate-flops: PASS' $(GATE_BUILD)/flops.log || { echo "FAIL: no pass line in $(GATE_BUILD)/flops.log"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Case through the top-level testbench on the netlist, Verilator
+# ----------------------------------------------------------------------------
+# The netlist module is renamed so that dv/gate/tmu_top.sv can stand in for
+# the parameterized top that the testbench instantiates. Verilator runs the
+# platform's table-based flops at about 50 clocks a second, so the two flop
+# cells of the netlist are replaced by two-state models. Icarus keeps them.
+gate-sim: gate-flops
+	@$(GATE_NEED_NETLIST)
+	mkdir -p $(GATE_BUILD)/cases
+	sed 's/^module tmu_top(/module tmu_top_netlist(/' $(SYN_NETLIST) > $(GATE_BUILD)/tmu_top_netlist.v
+	grep -q '^module tmu_top_netlist(' $(GATE_BUILD)/tmu_top_netlist.v || \
+		{ echo "FAIL: no module tmu_top in $(SYN_NETLIST)"; exit 1; }
+	{ echo "+incdir+rtl/pkg"; echo "rtl/pkg/tmu_pkg.sv"; \
+	  ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v | grep -v _SEQ_; \
+	  echo $(GATE_FLOPS) $(GATE_MACROS) | tr ' ' '\n'; \
+	  echo $(abspath $(GATE_BUILD))/tmu_top_netlist.v; echo dv/gate/tmu_top.sv; } > $(GATE_BUILD)/gate.f
+	$(PYTHON) dv/gate/gate_case.py --out $(GATE_BUILD)/cases
+	VERILATOR=$(VERILATOR) $(PYTHON) dv/tb/run_cases.py --build $(GATE_BUILD) --rtl $(GATE_BUILD)/gate.f \
+		--build-jobs $(GATE_SIM_JOBS) --vflags='$(GATE_VFLAGS)' --seed $(SEED) --timeout $(GATE_SIM_TIMEOUT) \
+		$(abspath $(GATE_BUILD))/cases/$(GATE_CASE).case
+
+# ----------------------------------------------------------------------------
+# Reset from unknown state, Icarus
+# ----------------------------------------------------------------------------
+gate-reset:
+	@$(GATE_NEED_NETLIST)
+	mkdir -p $(GATE_BUILD)
+	$(ICARUS) -g2012 -s tb_gate_reset -o $(GATE_BUILD)/reset.vvp dv/gate/tb_gate_reset.sv $(GATE_MACROS) \
+		$(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v $(SYN_NETLIST) > $(GATE_BUILD)/reset.build.log 2>&1 || \
+		{ tail -20 $(GATE_BUILD)/reset.build.log; echo "FAIL: Icarus build, see $(GATE_BUILD)/reset.build.log"; exit 1; }
+	set -o pipefail; timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log || \
+		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
+	grep -q '^gate-reset: PASS' $(GATE_BUILD)/reset.log || { echo "FAIL: no pass line in $(GATE_BUILD)/reset.log"; exit 1; }

@@ -71,8 +71,8 @@ testbench models it.
 ## Running
 
 The EDA tools of the rtl-flow machine are used as installed (Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, the OpenROAD flow scripts), with
-Python 3 and NumPy.
+slang, Yosys with read_slang, SymbiYosys, Icarus Verilog 13, the OpenROAD flow
+scripts), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
@@ -87,6 +87,10 @@ Python 3 and NumPy.
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners |
 | `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
 | `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
+| `make gate` | `gate-sim` and `gate-reset` |
+| `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
+| `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
+| `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
 
 ## Measured results
 
@@ -107,6 +111,8 @@ and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
 | line and branch coverage | 90% | 99.8% of lines, 99.5% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
+| calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records) | `make gate-sim` |
+| control outputs known after a reset from X | 26 of 26 bits | 25 of 26 bits, `tlast_o` unknown | `make gate-reset` |
 
 The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
@@ -142,8 +148,11 @@ synchronizer is +16.7 ps at BC.
 
 - The layouts of `tmu_stats`, `tmu_assembler` (about 35,000 cells each),
   `tmu_edge_seq` and `tmu_regfile` have not finished, so `make pnr` has not
-  passed as a whole and release 1.0 is not reached. The gate-level case and
-  the reset check from X are not part of this tree yet.
+  passed as a whole and release 1.0 is not reached.
+- `make gate-reset` fails. After a reset from unknown state `tlast_o` is
+  unknown in all 257 cycles checked, because it is read from the storage of
+  the stream output FIFO in `tmu_stream_out`, which has no reset. The other
+  25 control output bits are known from the release on.
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
   every second period. A frequency measurement at 40 MHz is therefore not
