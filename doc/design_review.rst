@@ -299,6 +299,14 @@ cases are in section 6.
        domain and set in the first cycle after it.
      - ``make pnr`` (``tmu_coarse``), ``main_reset_alone``,
        ``main_reset_mid``, ``test-coarse``
+   * - 5
+     - The synthesized netlist started from unknown state kept ``tlast_o``
+       unknown after reset, because it was read from the unreset storage of
+       the stream output FIFO.
+     - moderate
+     - ``tlast_o`` is gated by ``tvalid_o``.
+     - ``make gate-reset`` (run on the netlist before the fix only), every
+       top-level case
 
 6. Cases of the Retry Review
 ============================
