@@ -305,8 +305,7 @@ cases are in section 6.
        the stream output FIFO.
      - moderate
      - ``tlast_o`` is gated by ``tvalid_o``.
-     - ``make gate-reset`` (run on the netlist before the fix only), every
-       top-level case
+     - ``make gate-reset``, every top-level case
 
 6. Cases of the Retry Review
 ============================

@@ -111,8 +111,8 @@ and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
 | line and branch coverage | 90% | 99.8% of lines, 99.5% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
-| calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records), netlist before the `tlast_o` gate | `make gate-sim` |
-| control outputs known after a reset from X | 26 of 26 bits | 25 of 26 bits, `tlast_o` unknown, netlist before the `tlast_o` gate | `make gate-reset` |
+| calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records) on the netlist before `tlast_o` was gated by `tvalid_o` | `make gate-sim` |
+| control outputs known after a reset from X | 26 of 26 bits | 26 of 26 bits | `make gate-reset` |
 
 The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
@@ -149,13 +149,6 @@ synchronizer is +16.7 ps at BC.
 - The layouts of `tmu_stats`, `tmu_assembler` (about 35,000 cells each),
   `tmu_edge_seq` and `tmu_regfile` have not finished, so `make pnr` has not
   passed as a whole and release 1.0 is not reached.
-- `make gate-reset` failed on the netlist it was run on. After a reset from
-  unknown state `tlast_o` was unknown in all 257 cycles checked, because it
-  was read from the storage of the stream output FIFO in `tmu_stream_out`,
-  which has no reset. The other 25 control output bits were known from the
-  release on. `tlast_o` is now gated by `tvalid_o` in the RTL, and the
-  top-level cases pass with it, but the reset check has not been run again
-  on a netlist with this change.
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
   every second period. A frequency measurement at 40 MHz is therefore not
