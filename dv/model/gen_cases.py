@@ -1147,6 +1147,47 @@ def case_cal_swap_requests(b):
     b.end = done + 600 + 200 + 300
 
 
+def case_review_ratio_count_range(b):
+    # Periods of about 300 clocks exceed the 8-bit coarse range, so each
+    # measurement must carry a range error with a zero first payload beat.
+    ch = (5, 0, 0, 1)
+    b.push(30, mode=5, start=ch, reps=2, timeout=4000, tag=0xD0)
+    last = ratio_waveform(b, channel(ch), 100.45, 5, high=(100.0, 110.0), low=(190.0, 200.0))
+    ch = (6, 1, 0, 1)
+    b.push(last + 40, mode=6, start=ch, reps=2, timeout=4000, tag=0xD1)
+    last = ratio_waveform(b, channel(ch), last + 100.7, 5, high=(120.0, 130.0), low=(170.0, 180.0))
+    b.end = last + 300
+
+
+def case_review_ratio_small_period(b):
+    # A small PERIOD_FS gives a frequency of 2^47 or more, and a zero one a
+    # period of zero. Both give a range error and a zero first payload beat.
+    b.write(20, tm.REG_PERIOD_FS, 1000)
+    ch = (5, 1, 0, 1)
+    b.push(30, mode=6, start=ch, reps=3, tag=0xD2)
+    last = ratio_waveform(b, channel(ch), 100.7, 8)
+    b.write(last + 20, tm.REG_PERIOD_FS, 0)
+    b.push(last + 30, mode=5, start=ch, reps=3, tag=0xD3)
+    last = ratio_waveform(b, channel(ch), last + 100.2, 8)
+    b.end = last + 300
+
+
+def case_review_abort_stalled_stream(b):
+    # The stream is held off while a job measures, so its records wait in
+    # the result path when ABORT and FLUSH end it and drop the next job.
+    b.tready(20, 0)
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=40, timeout=100000, tag=0xD4)
+    b.push(50, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xD5)
+    periodic_pairs(b, 100, 20, 30, 0.37, 4_321_000)
+    b.write(900, tm.REG_CMD, tm.CMD_ABORT | tm.CMD_FLUSH)
+    b.read(920, tm.REG_STATUS, 0x7F)
+    b.tready(1200, 1)
+    b.push(1300, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xD6)
+    periodic_pairs(b, 1400, 4, 30, 0.61, 3_210_000)
+    b.read(1700, tm.REG_JOBS_DONE)
+    b.end = 1400 + 4 * 30 + 300
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -1221,6 +1262,12 @@ def case_list(profiles):
         ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
         ("guard_retry_expiry_g1", "expiry in the discard cycle of a retry, stop captured in it",
          case_guard_retry_expiry_g1),
+        ("review_ratio_count_range", "duty and frequency with a period beyond the coarse range",
+         case_review_ratio_count_range),
+        ("review_ratio_small_period", "frequency of 2^47 or more and a zero period",
+         case_review_ratio_small_period),
+        ("review_abort_stalled_stream", "abort and flush while the stream holds the records",
+         case_review_abort_stalled_stream),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
