@@ -400,7 +400,7 @@ module tmu_assembler
       mid_in.result.flags.range = s5_meta_q.flags.range || s5_overflow_q
           || (s5_ratio && s5_bad_ratio);
       if (s5_ratio) begin
-        mid_in.need_div         = !s5_bad_ratio;
+        mid_in.need_div         = !mid_in.result.flags.range;
         mid_in.result.high_fs   = s5_high_q;
         mid_in.result.period_fs = s5_period_q;
       end else begin

@@ -202,7 +202,7 @@ module tb_assembler;
 
     expected.result.high_fs   = FS_W'(fs[1]);
     expected.result.period_fs = FS_W'(fs[2]);
-    if ((fs[2] <= 0) || (fs[1] < 0)) begin
+    if (expected.result.flags.range || (fs[2] <= 0) || (fs[1] < 0)) begin
       expected.result.flags.range = 1'b1;
       return expected;
     end
