@@ -715,8 +715,9 @@ the active and standby tables at the next such point, provided the standby
 table has been written by a pass since the last main reset. A CAL_SWAP while
 an exchange is already pending has no further effect, so a pass that finishes
 during a job and a CAL_SWAP in the same job give one exchange. A CAL_SWAP
-during a pass, or when the standby table has not been written by a pass since
-the last main reset, is ignored. A pass does not start while an exchange is
+during a pass (from the last hit, while STATUS.CAL_PASS is set), or when the
+standby table has not been written by a pass since the last main reset, is
+ignored. A pass does not start while an exchange is
 pending. A collection that has all its hits waits for the exchange, and then
 its pass overwrites the new standby table. A
 running job always keeps the table it started with, and the next job does not

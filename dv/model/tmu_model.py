@@ -434,7 +434,7 @@ class Model:
         if address == REG_MISSED_TRIG:
             return self.missed
         if address == REG_CAL_HITS:
-            return self.cal.hits if self.cal.state == "collect" else 0
+            return self.cal.hits
         if address == REG_JOBS_DONE:
             return self.jobs_done & 0xFFFFFFFF
         return self.regs[address]
@@ -503,8 +503,8 @@ class Model:
             # can be exchanged, and a pending exchange is not doubled.
             pending = self.swap_request or self.cal.state == "finished"
             if self.cal.state == "pass":
-                self.warn(cycle, "CAL_SWAP while a pass writes the standby table")
-            if not pending and self.standby.kind == "cal":
+                self.warn(cycle, "CAL_SWAP during a pass is ignored")
+            elif not pending and self.standby.kind == "cal":
                 self.swap_request = True
 
     def staged_job(self, cycle):
@@ -602,7 +602,7 @@ class Model:
             self.standby = self.active
             self.active = self.cal.table
             self.swap_request = False
-            self.cal = Calibration()
+            self.cal = Calibration(hits=self.cal.hits)
             if self.regs[REG_CTRL] & 1:
                 self.cal_start(cycle)
         elif self.swap_request:

@@ -287,12 +287,12 @@ module tmu_cal
         bank_valid_q[!active_q] <= 1'b1;
       end
 
-      // A request in the cycle of a swap is taken by that swap. A request in
-      // the cycle a pass begins is dropped because the standby table it
-      // names is about to be overwritten.
+      // A request in the cycle of a swap is taken by that swap. A request
+      // from the last hit on is dropped, because STATUS already shows the
+      // pass and the standby table it names is about to be overwritten.
       if (swap_fire) begin
         swap_pending_q <= 1'b0;
-      end else if (pass_end || (swap_i && standby_valid && !pass_begin)) begin
+      end else if (pass_end || (swap_i && standby_valid && (state_q != CAL_DRAIN))) begin
         swap_pending_q <= 1'b1;
       end
     end

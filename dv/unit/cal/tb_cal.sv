@@ -832,6 +832,19 @@ module tb_cal;
     phase_end("stop mid-collection, restart");
 
     // ------------------------------------------------------------------------
+    // Swap request between the last hit and the pass
+    // ------------------------------------------------------------------------
+    phase_begin();
+    set_sources(1);
+    cmd_start();
+    wait (ref_waiting);
+    cmd_swap();
+    wait_done(TIME_BUDGET + 400);
+    wait_swap(20);
+    sweep();
+    phase_end("swap request between the last hit and the pass");
+
+    // ------------------------------------------------------------------------
     // Reset in mid-collection
     // ------------------------------------------------------------------------
     phase_begin();
