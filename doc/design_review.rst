@@ -248,7 +248,9 @@ plan that the first implementation missed.
 A review of the landed RTL, testbench and scripts found the cases below. The
 retry rule that fixes the first case changed the architecture, so it was
 reviewed on its own from the requirements and the specification alone. Those
-cases are in section 6.
+cases are in section 6. Cases 6 and 7 come from a later reading
+of every RTL file against the specification, which looked for hangs and data
+corruption and found no hang.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -306,6 +308,25 @@ cases are in section 6.
      - moderate
      - ``tlast_o`` is gated by ``tvalid_o``.
      - ``make gate-reset``, every top-level case
+   * - 6
+     - A duty-cycle or frequency job whose period reaches 2^COARSE_W clocks
+       (above about 46 ms when shipped). The record carried the range error
+       but kept the divided value in its first beat, where the specification
+       (section 9.1) requires zero.
+     - moderate
+     - Every measurement with a range error skips the divider, so its first
+       beat is zero.
+     - ``review_ratio_count_range``, ``test-assembler``
+   * - 7
+     - A CAL_SWAP in the few clocks between the last hit and the start of the
+       pass, while STATUS.CAL_PASS already reads 1, was taken, so the pass
+       waited for an exchange that the specification (section 7.3) says is
+       ignored.
+     - minor
+     - The calibration unit drops a CAL_SWAP from the last hit on. The
+       reference model also ignores it and keeps CAL_HITS at 2^CAL_HITS_LOG2
+       after a collection, as the specification states.
+     - ``test-cal`` (swap request between the last hit and the pass)
 
 6. Cases of the Retry Review
 ============================
