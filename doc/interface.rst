@@ -355,7 +355,8 @@ PSTRB hold.
      - CAL_COLLECTING, hits are being taken (fewer than 2^CAL_HITS_LOG2)
    * - STATUS
      - 8
-     - CAL_PAUSED, collecting but the lines are held by a job
+     - CAL_PAUSED, collecting but taking no hits, while a job holds the lines
+       and until the settling time after it ends
    * - STATUS
      - 9
      - CAL_PASS, from the last hit until the tables are finished, including
