@@ -4,6 +4,7 @@
 # ============================================================================
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -13,6 +14,7 @@ STAGE_DIR = Path("asap7/tmu/base")
 SECTIONS = ["check_setup", "unconstrained endpoints", "routing", "end"] + \
     [f"corner {corner}" for corner in CORNERS]
 CORNER_KEYS = ("setup_ws", "hold_ws", "setup_fail", "hold_fail")
+SLACK = re.compile(r"(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)")
 COLUMNS = [("unit", 18), ("commit", 8), ("cells", 7), ("area", 9), ("die area", 10)] + \
     [(f"{corner} {kind}", 9) for corner in CORNERS for kind in ("setup", "hold")] + \
     [("drc", 5), ("unrouted", 9), ("result", 0)]
@@ -30,9 +32,12 @@ def read(path):
 
 def metric(path, key):
     try:
-        return json.loads(read(path))[key]
+        value = json.loads(read(path))[key]
     except (json.JSONDecodeError, KeyError) as error:
         raise Miss(f"{path}: no {key} ({error})")
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise Miss(f"{path}: {key} is not a number ({value!r})")
+    return value
 
 
 def sections(path):
@@ -48,6 +53,9 @@ def sections(path):
     for name in SECTIONS:
         if name not in parts:
             raise Miss(f"{path}: no section '{name}'")
+    for name in parts:
+        if name not in SECTIONS and not name.startswith("path "):
+            raise Miss(f"{path}: unknown section '{name}'")
     return parts
 
 
@@ -55,13 +63,17 @@ def numbers(lines, keys, where):
     found = {}
     for line in lines:
         fields = line.split()
-        if len(fields) != 2 or not re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
+        if len(fields) != 2 or not re.fullmatch(r"-?\d+(\.\d+)?", fields[1]) or fields[0] in found:
             raise Miss(f"{where}: cannot parse '{line}'")
         found[fields[0]] = float(fields[1])
     for key in keys:
         if key not in found:
             raise Miss(f"{where}: no {key}")
     return found
+
+
+def negative(value):
+    return math.copysign(1.0, value) < 0
 
 
 def check_unit(run):
@@ -79,8 +91,21 @@ def check_unit(run):
         found = numbers(parts[f"corner {corner}"], CORNER_KEYS, path)
         for kind in ("setup", "hold"):
             row[f"{corner} {kind}"] = found[f"{kind}_ws"]
-            if found[f"{kind}_ws"] < 0 or found[f"{kind}_fail"] > 0:
+            if negative(found[f"{kind}_ws"]) or found[f"{kind}_fail"] > 0:
                 misses.append(f"{corner} {kind}")
+
+    # Named paths, read for their slack line only
+    for name in (name for name in parts if name.startswith("path ")):
+        slacks = [SLACK.fullmatch(line) for line in parts[name] if "slack" in line]
+        if len(slacks) != 1 or not slacks[0]:
+            raise Miss(f"{path}: no single slack line in '{name}'")
+        if negative(float(slacks[0][1])):
+            misses.append(name)
+
+    # The router writes one entry per violation left after its last pass
+    drc_lines = [line for line in read(reports / "5_route_drc.rpt").splitlines() if line.strip()]
+    if drc_lines:
+        misses.append(f"{len(drc_lines)} lines of 5_route_drc.rpt")
     row["unrouted"] = int(numbers(parts["routing"], ["unrouted_nets"], path)["unrouted_nets"])
     misses += [name for name in ("drc", "unrouted") if row[name] != 0]
     row["result"] = "MISS " + ", ".join(misses) if misses else "pass"
