@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -25,6 +26,11 @@ PATH_LINE = re.compile(
     + STEP + ")")
 GROUP_LINE = re.compile(r"(?P<skip>|-+|Group\s+Slack|No paths found\.)"
                         r"|(?P<group>\S+)\s+(?P<slack>-?\d+\.?\d*|INF)")
+WARNING_LINE = re.compile(r"Warning: There (?:is|are) (?P<count>\d+) (?P<text>.+)\.")
+
+# The first stage of each level synchronizer is timed by the level window
+# bounds alone, from an unclocked port, so check_setup lists it.
+LEVEL_SYNC = re.compile(r"\S*\.u_sync_level\.stage_q\[0\]\S*/D")
 
 
 class ReportError(Exception):
@@ -89,6 +95,10 @@ def slack(path):
     return "none" if path is None else f"{path['slack']:.1f}"
 
 
+def negative(value):
+    return math.copysign(1.0, value) < 0
+
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
@@ -124,14 +134,21 @@ try:
                 if not match:
                     raise ReportError(f"{summary}:{number}: cannot parse: {line.strip()}")
                 if match["group"]:
-                    groups[corner, delay].append(f"{match['group']} {float(match['slack']):.1f}")
+                    groups[corner, delay].append((match["group"], float(match["slack"])))
 
     report = sta / "wc_max_units.rpt"
     units = {title: paths(report, lines) for title, lines in sections(report, []).items() if title != "end"}
     if not units or any(not title.startswith("unit ") for title in units):
         raise ReportError(f"{report}: no unit sections, or a section that is not a unit")
-    warnings = [re.match(r"Warning: There (?:is|are) (\d+ .+)\.$", line)
-                for _, line in read(sta / "check_setup.rpt")]
+    warnings = []
+    for number, line in read(sta / "check_setup.rpt"):
+        match = WARNING_LINE.fullmatch(line)
+        if match:
+            warnings.append((int(match["count"]), match["text"], []))
+        elif warnings and line.startswith("  ") and line.strip():
+            warnings[-1][2].append(line.strip())
+        elif line.strip():
+            raise ReportError(f"{sta / 'check_setup.rpt'}:{number}: cannot parse: {line.strip()}")
 except ReportError as error:
     print(f"FAIL: {error}")
     sys.exit(1)
@@ -154,9 +171,10 @@ for name in CLASSES:
 print("\nWorst slack per path group (ps)")
 for corner in CORNERS:
     for delay, kind in CHECKS:
-        print(f"  {corner} {kind:<6} {', '.join(groups[corner, delay]) or 'no paths'}")
+        print(f"  {corner} {kind:<6} "
+              + (", ".join(f"{name} {value:.1f}" for name, value in groups[corner, delay]) or "no paths"))
 
-print("\nFailing endpoints (reported up to 400 per path group)")
+print("\nFailing endpoints (reported up to 400 per path group, hold is repaired in layout)")
 for corner in CORNERS:
     for delay, kind in CHECKS:
         found = failing[corner, delay]
@@ -185,5 +203,24 @@ for title, found in sorted(units.items(), key=lambda item: item[1][0]["slack"] i
     detail = f" {found[0]['depth']:>5}  {short(found[0]['start'], 56)}" if found else ""
     print(f"  {short(title[5:], 44):<44} {slack(found[0] if found else None):>8}{detail}")
 
-if any(warnings):
-    print("\ncheck_setup\n" + "\n".join(f"  {match.group(1)}" for match in warnings if match))
+if warnings:
+    print("\ncheck_setup\n" + "\n".join(f"  {count} {text}" for count, text, _ in warnings))
+
+# ----------------------------------------------------------------------------
+# Verdict
+# ----------------------------------------------------------------------------
+# Hold is repaired in layout, where the clock trees exist, so only setup
+# fails here.
+misses = []
+for corner in CORNERS:
+    setup = [value for _, value in groups[corner, "max"]]
+    setup += [classes[corner, "max", name]["slack"] for name in CLASSES if classes[corner, "max", name]]
+    if failing[corner, "max"] or any(negative(value) for value in setup):
+        misses.append(f"negative setup slack at {corner}")
+for count, text, names in warnings:
+    if text != "unconstrained endpoints" or count != len(names) \
+            or not all(LEVEL_SYNC.fullmatch(name) for name in names):
+        misses.append(f"check_setup: {count} {text}")
+for miss in misses:
+    print(f"FAIL: {miss}")
+sys.exit(1 if misses else 0)
