@@ -90,6 +90,10 @@ if {[llength $ps_ports] > 0} {
 # The bounds apply to the path alone. The tap-0 flops of the macro and the
 # synchronizers hang on the same clock tree, so its insertion delay cancels.
 # The paths get a group of their own, named without a space for the reports.
+#
+# The input delay of the levels is unclocked, so check_setup lists the first
+# stage of each level synchronizer as an unconstrained endpoint (six in
+# tmu_coarse and in tmu_top). Those paths are timed by the two bounds below.
 if {[llength $level_ports] > 0} {
   set_input_delay  0 $level_ports
   set_max_delay    200 -ignore_clock_latency -from $level_ports
