@@ -37,7 +37,8 @@ in the following table.
      - The stop line is released only in a cycle after the start line's
        release in the same repetition.
      - ``dr1_prop_armed_mid``, ``test-edge-seq`` (assertion
-       ``a_release_order``)
+       ``a_release_order``), ``test-edge-seq-order``,
+       ``formal-edge-seq-order``
    * - 2
      - Duty cycle at 20 MHz. Restarting the coarse counters per measurement
        moves the origin while lines re-arm one by one, and the period comes
@@ -49,15 +50,16 @@ in the following table.
      - ``duty_freq_20mhz``, ``duty_freq_b2b``, ``mode5_duty``, ``mode6_freq``,
        ``test-coarse``
    * - 3
-     - Frequency with per-measurement reports off. The iterative divider
-       needs more clocks than a measurement, its holding slot overflows and a
-       result is lost.
+     - Frequency at 40 MHz with per-measurement reports off. The iterative
+       divider needs more clocks than a measurement, its holding slot
+       overflows and a result is lost.
      - serious
      - A repetition is armed only with one of 4 assembler slots, returned
        when the result pipeline takes the token. Downstream units use
        valid/ready.
-     - ``test-assembler`` (credit stall of 400 clocks), ``freq_fastest``,
-       ``reports_on_off``, ``backpressure_long``
+     - ``test-assembler`` (frequency tokens back to back, output stalled for
+       400 clocks), ``freq_fastest`` (reports off at the fastest legal
+       rate), ``reports_on_off``, ``backpressure_long``
    * - 4
      - Jobs A, B and C with TREADY low. B's totals cannot drain, and C's first
        result is added to them or dropped.
@@ -107,7 +109,8 @@ in the following table.
      - The timeout also bounds the trigger wait from the cycle the job leaves
        the queue. A missing-trigger error ends the job, and abort covers a
        waiting job.
-     - ``trigger_missed_timeout``, ``abort_waiting``
+     - ``trigger_missed_timeout``, ``abort_waiting``, ``test-edge-seq``
+       (``trigger_early_missed_then_missing``, ``abort_waiting_job``)
    * - 10
      - ``rst_ps_ni`` asserts 30 ps before the main edge that retimes a
        phase-shifted stamp. A wrong offset reaches the statistics before the
@@ -117,7 +120,8 @@ in the following table.
        the last stamp. Edges near a reset of either domain carry a coarse
        error, and the counters are realigned when a domain leaves reset.
      - ``ps_reset_mid``, ``ps_reset_alone``, ``main_reset_mid``,
-       ``main_reset_alone``, ``test-coarse``
+       ``main_reset_alone``, ``test-coarse``, not at the failing phase (see
+       below)
    * - 11
      - With re-arm taking up to 8 clocks, a 50 ns waveform at 50% duty needs
        22 to 24 clocks per measurement.
@@ -154,6 +158,16 @@ in the following table.
      - The hit count and the counter width are parameters. Functional cases
        run small, and the full-size runs are separate make targets.
      - ``make test`` (small builds), ``make targets``
+
+The 40 MHz signal of finding 3 is faster than the minimum high and low times
+allow, so the divider-limited case is run in the assembler unit test, where
+frequency tokens arrive back to back.
+
+The failing phase of finding 10 is not run. The top-level cases assert
+``rst_ps_ni`` T/3 after a main clock edge, and ``test-coarse`` asserts it at
+random phases, which for seed 1 are 1,786 ps, 575 ps and 1,187 ps after a main
+edge. No test yet asserts it within a few tens of picoseconds before the main
+edge that retimes a phase-shifted stamp.
 
 3. Cases of the Second Reading
 ==============================
