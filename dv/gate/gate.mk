@@ -45,6 +45,8 @@ gate-flops:
 # the parameterized top that the testbench instantiates. Verilator runs the
 # platform's table-based flops at about 50 clocks a second, so the two flop
 # cells of the netlist are replaced by two-state models. Icarus keeps them.
+# The known-issues list is replaced by an empty one, so that a failure of the
+# gate case can never pass as an expected one.
 gate-sim: gate-flops
 	@$(GATE_NEED_NETLIST)
 	mkdir -p $(GATE_BUILD)/cases
@@ -58,6 +60,7 @@ gate-sim: gate-flops
 	$(PYTHON) dv/gate/gate_case.py --out $(GATE_BUILD)/cases
 	VERILATOR=$(VERILATOR) $(PYTHON) dv/tb/run_cases.py --build $(GATE_BUILD) --rtl $(GATE_BUILD)/gate.f \
 		--build-jobs $(GATE_SIM_JOBS) --vflags='$(GATE_VFLAGS)' --seed $(SEED) --timeout $(GATE_SIM_TIMEOUT) \
+		--known /dev/null \
 		$(abspath $(GATE_BUILD))/cases/$(GATE_CASE).case
 
 # ----------------------------------------------------------------------------
