@@ -922,12 +922,12 @@ their reasons in ``dv/coverage/exclusions.txt``.
 
 Two checks run on the netlist that ``make synth`` writes
 (``build/syn/results/asap7/tmu/base/1_2_yosys.v``), which is synthesized at
-the shipped sizes (COARSE_W 24, CAL_HITS_LOG2 23). Neither target runs
-synthesis. Both fail when the netlist is missing. The standard cells are
-simulated with the RVT models and ``empty.v`` of the ASAP7 platform's
-``verilog/stdcell`` folder. The two macros are simulated with models of their
-own in ``dv/gate``, written from the pin lists and timing arcs of the
-platform's LEF and Liberty files and given in the following table.
+the shipped sizes (COARSE_W 24, CAL_HITS_LOG2 23). ``make gate`` runs both,
+and neither runs synthesis. The standard cells are simulated with the RVT
+models and ``empty.v`` of the ASAP7 platform's ``verilog/stdcell`` folder. The
+two macros are simulated with models of their own in ``dv/gate``, written from
+the pin lists and timing arcs of the platform's LEF and Liberty files and given
+in the following table.
 
 .. list-table:: Macro models
    :header-rows: 1
@@ -951,6 +951,18 @@ platform's LEF and Liberty files and given in the following table.
 In four-state simulation an unknown enable, write enable or address makes the
 read data unknown and the addressed word (every word, for an unknown address)
 unknown.
+
+A gate-level target passes only on its pass line. ``gate-flops`` and
+``gate-reset`` need a log line that starts with ``gate-flops: PASS`` or
+``gate-reset: PASS``. ``gate-sim`` needs ``run_cases.py`` to pass its case,
+which takes a clean exit of the simulator, a ``done`` line in its output and
+the agreement of ``check.py``, and the list of known issues is not read for
+it. Each target also fails when:
+
+- ``FLOW_HOME`` does not hold the ASAP7 platform,
+- the netlist is missing or empty, or holds no module ``tmu_top``,
+- Icarus or Verilator is missing, or the simulator does not build,
+- the simulation ends with an error or runs past its time limit.
 
 9.1 Case on the Netlist
 -----------------------
@@ -977,15 +989,20 @@ net for them.
 
 Verilator evaluates the platform's table-based flop models (user-defined
 primitives) at about 50 clocks a second on this netlist, so a calibration
-would take about two days. The run therefore replaces the two flop cells that
-the netlist uses (``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) by
-two-state models in ``dv/gate``. Every combinational cell is the platform's
-own model. ``make gate-flops``, which ``gate-sim`` runs first, loads both the
-models and the platform's cells in Icarus and fails unless they give the same
-outputs over 20,000 random clock, data, reset and set steps. The simulator
-starts from random state (``+verilator+rand+reset+2``), which stands in for
-unknown values in a two-state simulator. The run is allowed
-``GATE_SIM_TIMEOUT`` seconds (14,400 by default).
+would take about two days. The run therefore leaves out the platform's
+sequential cell file and uses two-state models in ``dv/gate`` of the two flop
+cells that the netlist contains (``DFFHQx4_ASAP7_75t_R`` and
+``DFFASRHQNx1_ASAP7_75t_R``). A netlist with any other sequential cell does not
+build. Every combinational cell is the platform's own model. ``make
+gate-flops``, which ``gate-sim`` runs first, loads both the models and the
+platform's cells in Icarus and fails unless they give the same outputs over
+20,000 random clock, data, reset and set steps. The first five steps are not
+compared, and SETN rises only while RESETN is high, because the model leaves
+that case out. The simulator starts from random state
+(``+verilator+rand+reset+2``), which stands in for unknown values in a
+two-state simulator. The simulation is allowed ``GATE_SIM_TIMEOUT`` seconds
+(14,400 by default), and its check as long again. The Verilator build has no
+time limit.
 
 9.2 Reset from Unknown State
 ----------------------------
@@ -1010,9 +1027,11 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 9.3 Results
 -----------
 
-The last runs were made on the netlist of 116,245 cells and nine macros that
-``make synth`` wrote from this tree. Their results are given in the following
-table.
+The results in the following table were taken on the netlist of 116,869 cells
+and nine macros that ``make synth`` wrote from this tree, except for
+``gate-sim``. Its last complete run was on the netlist of 116,245 cells from
+the tree before ``tlast_o`` was gated by ``tvalid_o``, and it has not been run
+to the end on the current netlist.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1025,14 +1044,9 @@ table.
      - under 1 s
    * - ``gate-sim``
      - pass, 21 records (829 beats) and both APB reads as predicted by the
-       model over 8,390,958 clocks
+       model over 8,390,958 clocks (netlist of 116,245 cells)
      - 14 min to build, 38 min to simulate (about 3,700 clocks a second)
    * - ``gate-reset``
-     - fail, ``tlast_o`` unknown in all 257 cycles from the release, the
-       other 25 bits known in every cycle
-     - 71 s, Icarus build included
-
-``tlast_o`` is the last-beat bit of the entry at the read pointer of the
-stream output FIFO in ``tmu_stream_out``. The FIFO storage has no reset, so
-the bit stays unknown until a beat has been written there. It is a known
-issue of the design and is listed among the known issues.
+     - pass, all 26 control output bits known in the 257 cycles from the
+       release
+     - 54 s, Icarus build included
