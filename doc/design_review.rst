@@ -120,8 +120,7 @@ in the following table.
        the last stamp. Edges near a reset of either domain carry a coarse
        error, and the counters are realigned when a domain leaves reset.
      - ``ps_reset_mid``, ``ps_reset_alone``, ``main_reset_mid``,
-       ``main_reset_alone``, ``test-coarse``, not at the failing phase (see
-       below)
+       ``main_reset_alone``, ``test-coarse`` (see below)
    * - 11
      - With re-arm taking up to 8 clocks, a 50 ns waveform at 50% duty needs
        22 to 24 clocks per measurement.
@@ -163,11 +162,11 @@ The 40 MHz signal of finding 3 is faster than the minimum high and low times
 allow, so the divider-limited case is run in the assembler unit test, where
 frequency tokens arrive back to back.
 
-The failing phase of finding 10 is not run. The top-level cases assert
-``rst_ps_ni`` T/3 after a main clock edge, and ``test-coarse`` asserts it at
-random phases, which for seed 1 are 1,786 ps, 575 ps and 1,187 ps after a main
-edge. No test yet asserts it within a few tens of picoseconds before the main
-edge that retimes a phase-shifted stamp.
+For finding 10, the top-level cases assert ``rst_ps_ni`` T/3 after a main
+clock edge. ``test-coarse`` asserts it at random phases and also 10, 30 and
+60 ps before a main edge, with rises on all three lines, and checks every
+pair against its own reference. The test does not check that a
+phase-shifted stamp is in its retiming stage at that instant.
 
 3. Cases of the Second Reading
 ==============================

@@ -17,7 +17,8 @@ module tb_coarse;
   localparam longint ORIGIN = HALF;
   localparam longint NEAR_BAND = 20_000;
   localparam longint RESOLVE_STEP = 1_000;
-  localparam int unsigned RUN_CYCLES = 6000;
+  localparam int unsigned RUN_CYCLES = 7500;
+  localparam longint PS_LEADS[3] = '{10_000, 30_000, 60_000};
   localparam int unsigned SETTLE = 8;
   localparam int unsigned LOOKAHEAD = 5;
   localparam int unsigned MAX_EDGES = 4096;
@@ -490,6 +491,14 @@ module tb_coarse;
         ps_reset(PERIOD * 4);
       end
     join
+
+    // Phase-shifted resets asserted 10, 30 and 60 ps before the main edge
+    // that retimes a phase-shifted stamp
+    for (int lead = 0; lead < 3; lead++) begin
+      repeat (400) @(posedge clk);
+      #(PERIOD - PS_LEADS[lead]);
+      ps_reset(PERIOD * 2);
+    end
 
     while (cycle_now() < int'(RUN_CYCLES)) @(posedge clk);
 
