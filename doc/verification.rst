@@ -636,6 +636,13 @@ sections and design-review findings that they show.
        named) and in g+2 (line 1 named), no discarded attempt, relies on a
        capture being seen one clock after its word
      - 6.3, 6.4, 10
+   * - ``random_mix_1``, ``random_mix_2``, ``random_mix_3``
+     - 160 to 240 random jobs each over 130,000 to 270,000 clocks on the
+       linear table, all modes, polarities and ordinals 1 to 3, expiries and
+       missing edges, retries, aborts, triggers, a full queue with a refused
+       push, combined CMD writes, and stream stalls that hold repetitions
+       for an assembler slot
+     - 5, 6, 7.2, 9, 12
 
 5.2 Full-Size Runs
 ------------------

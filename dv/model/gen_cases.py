@@ -1147,6 +1147,893 @@ def case_cal_swap_requests(b):
     b.end = done + 600 + 200 + 300
 
 
+# ============================================================================
+# Random job mix
+# ============================================================================
+# The mix runs in segments. A segment starts when every earlier job has ended
+# and its records have drained. A job that may leave the queue at a cycle the
+# model cannot know either waits for a trigger or measures a periodic clock on
+# which every repetition gives the same value. The edges of a plain job keep
+# MIX_MARGIN clocks from its arm, so the latency from the push to the job
+# leaving the queue never decides an outcome. No capture window and no level
+# offset are used, so every read is predicted when the case is generated.
+MIX_MARGIN = 20
+MIX_CLEAN = 80
+MIX_PUSH = 11
+MIX_ANCHORS = (0.0, 0.25, 0.5, 0.75, 0.875)
+CAPTURE_SEEN_CYCLES = 1
+
+
+class MixJob:
+    def __init__(self, mode, tag, trig, report, hist_shift):
+        self.mode = mode
+        self.tag = tag
+        self.trig = trig
+        self.report = report
+        self.hist_shift = hist_shift
+        self.shape = "D"
+        self.sources = []
+        self.ordinals = [1, 1]
+        self.stop_word = (0, 0, 0, 1)
+        self.lead = 0
+        self.reps = 1
+        self.timeout = 1
+        self.flagged = False
+        self.fate = "trigger"
+        self.plan = []
+        self.events = []
+        self.end = 0
+        self.trigger = None
+        self.abort = None
+        self.cut = None
+        self.abort_cut = None
+        self.alone = False
+
+    def words(self):
+        ch0, falling0 = self.sources[0]
+        start = (ch0 >> 1, ch0 & 1, falling0, self.ordinals[0])
+        if self.mode <= 4:
+            ch1, falling1 = self.sources[1]
+            stop = (ch1 >> 1, ch1 & 1, falling1, self.ordinals[1])
+        else:
+            stop = self.stop_word
+        return dict(mode=self.mode, start=start, stop=stop, reps=self.reps, timeout=self.timeout,
+                    tag=self.tag, report=self.report, trig=self.trig, hist_shift=self.hist_shift,
+                    lead=self.lead)
+
+
+class Rep:
+    def __init__(self, arm):
+        self.arm = arm
+        self.pulses = []
+        self.open_pulse = None
+        self.end = 0
+        self.last_edge = 0
+        self.first_edge = 0
+        self.abort_window = None
+        self.missing = None
+        self.measured = None
+        self.glitched = False
+
+
+class JobMix:
+    def __init__(self, b):
+        self.b = b
+        self.rng = b.rng
+        self.cursor = 0
+        self.now = 40
+        self.tag = 0
+        self.idle = [0] * 16
+        self.pin_last = [0] * 16
+
+    # ------------------------------------------------------------------------
+    # Draws
+    # ------------------------------------------------------------------------
+    def uniform(self, low, high):
+        return float(self.rng.uniform(low, high))
+
+    def integer(self, low, high):
+        return int(self.rng.integers(low, high + 1))
+
+    def chance(self, p):
+        return bool(self.rng.random() < p)
+
+    def pick(self, items, weights=None):
+        if weights is not None:
+            weights = np.array(weights, dtype=float) / sum(weights)
+        return items[int(self.rng.choice(len(items), p=weights))]
+
+    def phase(self):
+        """Fraction of a clock, sometimes within 20 ps of a main or phase-shifted edge or a slip bound."""
+        if self.chance(0.3):
+            anchor = self.pick(MIX_ANCHORS)
+            skew = self.uniform(1_000, 20_000) * (1 if self.chance(0.5) else -1)
+            return (anchor + skew / T) % 1.0
+        return self.uniform(0.03, 0.97)
+
+    def width(self):
+        return self.uniform(9.5, 15.0)
+
+    def at_phase(self, cycle, phase):
+        return math.ceil(cycle) + phase
+
+    def next_tag(self):
+        self.tag = (self.tag + 1) & 0xFF
+        return self.tag
+
+    # ------------------------------------------------------------------------
+    # Commands, scheduled as the testbench runs them
+    # ------------------------------------------------------------------------
+    def apb(self, at, method, *args):
+        cycle = max(at, self.cursor)
+        access = max(cycle + 1, 11)
+        self.cursor = access + 1
+        getattr(self.b, method)(cycle, *args)
+        return access
+
+    def write(self, at, address, data):
+        return self.apb(at, "write", address, data)
+
+    def read(self, at, address):
+        return self.apb(at, "read", address)
+
+    def exact(self, at, method, *args):
+        if self.cursor > at:
+            raise ValueError(f"random mix: {method} at {at} behind the APB cursor {self.cursor}")
+        self.cursor = at
+        getattr(self.b, method)(at, *args)
+
+    def push(self, at, job, refused=False, command=tm.CMD_PUSH):
+        """All five descriptor words and the push, the CMD access MIX_PUSH clocks after `at`."""
+        words = push_words(**job.words())
+        for address, value in zip((tm.REG_JOB_CTRL, tm.REG_JOB_START, tm.REG_JOB_STOP,
+                                   tm.REG_JOB_REPS, tm.REG_JOB_TIMEOUT), words):
+            self.write(at, address, value)
+        if refused:
+            return self.apb(at, "write_err", tm.REG_CMD, command)
+        return self.write(at, tm.REG_CMD, command)
+
+    # ------------------------------------------------------------------------
+    # Pins, in the level of a source (channel, invert)
+    # ------------------------------------------------------------------------
+    def set_idle(self, ch, level, cycle):
+        if self.idle[ch] != level:
+            time = fs(cycle)
+            if time <= self.pin_last[ch]:
+                raise ValueError(f"random mix: idle change of channel {ch} at cycle {cycle} overlaps")
+            self.b.pin(ch, time, level)
+            self.pin_last[ch] = time
+            self.idle[ch] = level
+
+    def level_pulse(self, source, rise, fall):
+        ch, invert = source
+        if self.idle[ch] != invert:
+            raise ValueError(f"random mix: channel {ch} idles high in the level of {source}")
+        rise_fs = fs(rise)
+        fall_fs = fs(fall)
+        if rise_fs <= self.pin_last[ch] or fall_fs <= rise_fs:
+            raise ValueError(f"random mix: pulse on channel {ch} at cycle {rise:.2f} overlaps")
+        self.b.pin(ch, rise_fs, 1 ^ invert)
+        self.b.pin(ch, fall_fs, invert)
+        self.pin_last[ch] = fall_fs
+
+    # ------------------------------------------------------------------------
+    # Job descriptors
+    # ------------------------------------------------------------------------
+    def pick_channel(self, polarity, avoid=()):
+        """A channel and its polarity, which stays the channel's idle level for the segment."""
+        while True:
+            ch = self.integer(0, 15)
+            if ch not in avoid:
+                break
+        if ch not in polarity:
+            polarity[ch] = int(self.chance(0.5))
+        return ch, polarity[ch]
+
+    def new_job(self, polarity, trig=0):
+        mode = self.integer(0, 6)
+        job = MixJob(mode, self.next_tag(), trig, int(self.chance(0.6)),
+                     self.pick([0, 2, 6, 10, 14, 18, 22, 47]))
+        ch0, falling0 = self.pick_channel(polarity)
+        if mode >= 5:
+            job.shape = "R"
+            job.sources = [(ch0, falling0), (ch0, 1 - falling0), (ch0, falling0)]
+            job.ordinals = [self.integer(1, 3), 1]
+            job.stop_word = (self.integer(0, 7), self.integer(0, 1), self.integer(0, 1), self.integer(0, 15))
+            return job
+        job.shape = self.pick(["D", "S", "P"], [0.6, 0.2, 0.2])
+        if job.shape == "D":
+            source1 = self.pick_channel(polarity, avoid=(ch0,))
+        elif job.shape == "S":
+            source1 = (ch0, falling0)
+        else:
+            source1 = (ch0, 1 - falling0)
+        job.sources = [(ch0, falling0), source1]
+        job.ordinals = [self.integer(1, 3), self.integer(1, 3)]
+        if job.shape == "S" and mode <= 2 and job.ordinals[1] < job.ordinals[0]:
+            job.ordinals.reverse()
+        if mode <= 2:
+            # Without a stop lead only clearly positive intervals are drawn,
+            # because a start one clock late would be cut off by the lead.
+            job.lead = self.integer(3, 12) if self.chance(0.7) else 0
+            if job.shape == "S" and job.ordinals[0] == job.ordinals[1]:
+                job.lead = max(job.lead, 3)
+        return job
+
+    # ------------------------------------------------------------------------
+    # Repetition layouts, times in clocks
+    # ------------------------------------------------------------------------
+    def pulses_from(self, rep, source, first, count):
+        """`count` pulses at least 9.5 clocks high and low, the first rising at `first`."""
+        time = first
+        for _ in range(count):
+            high = self.width()
+            rep.pulses.append((source, time, time + high))
+            time += high + self.width()
+        return time
+
+    def draw_interval(self, job, quiet):
+        """Start and stop of a measured pair after `quiet`."""
+        kinds = ["small", "medium", "long"]
+        weights = [0.25, 0.5, 0.04]
+        if job.lead >= 3:
+            kinds += ["tiny", "zero"]
+            weights += [0.15, 0.35]
+        if job.lead >= 5:
+            kinds.append("negative")
+            weights.append(0.6)
+        kind = self.pick(kinds, weights)
+        if kind == "long":
+            job.flagged = True
+        if kind == "negative":
+            stop = self.at_phase(quiet, self.phase())
+            return stop + self.uniform(0.2, job.lead - 4.0), stop
+        start = self.at_phase(quiet + 1.0, self.phase())
+        if kind == "tiny":
+            return start, start + self.uniform(1_000, 30_000) / T
+        if kind == "zero":
+            return start, start + self.uniform(-30_000, 30_000) / T
+        if kind == "small":
+            return start, start + self.uniform(0.05, 3.0)
+        if kind == "medium":
+            return start, self.at_phase(start + self.uniform(3.0, 60.0), self.phase())
+        return start, self.at_phase(start + self.uniform(262.0, 400.0), self.phase())
+
+    def rep_together(self, job, rep, t0, variant):
+        """Modes 0 to 2, both lines armed together."""
+        source0, source1 = job.sources
+        order0, order1 = job.ordinals
+        if variant == "missing_start":
+            rep.missing = 0
+            rep.last_edge = t0
+            return
+        if job.shape == "D":
+            end0 = self.pulses_from(rep, source0, t0, order0 - 1) if order0 > 1 else t0
+            end1 = self.pulses_from(rep, source1, t0 + self.uniform(0.5, 4.0), order1 - 1) if order1 > 1 else t0
+            quiet = max(end0, end1) + self.uniform(0.5, 2.0)
+            if variant == "stop_only":
+                # The stop comes alone and is dropped LEAD + 1 clocks after its capture
+                stop = self.at_phase(quiet, self.phase())
+                rep.pulses.append((source1, stop, stop + self.width()))
+                rep.missing = 0
+                rep.last_edge = stop + job.lead + 16
+                return
+            if variant != "missing_stop" and order1 == 1 and self.chance(0.15):
+                stale = self.at_phase(quiet, self.phase())
+                high = self.width()
+                rep.pulses.append((source1, stale, stale + high))
+                quiet = stale + max(high, job.lead + 2) + self.uniform(12.0, 16.0)
+            start, stop = self.draw_interval(job, quiet)
+            rep.pulses.append((source0, start, start + self.width()))
+            if variant == "missing_stop":
+                rep.missing = 1
+                rep.last_edge = start
+                return
+            rep.pulses.append((source1, stop, stop + self.width()))
+            rep.last_edge = max(start, stop)
+            rep.measured = (start, stop)
+            if stop - start >= 30:
+                rep.abort_window = (start + 6, stop - 10)
+            return
+
+        # One channel: the start is pulse order0, the stop pulse is the last one
+        count = max(order0, order1)
+        time = t0
+        for index in range(count):
+            rise = self.at_phase(time, self.phase())
+            high = self.width()
+            last = index == count - 1
+            if variant == "missing_stop" and job.shape == "P" and last:
+                rep.missing = 1
+                rep.open_pulse = (source0, rise)
+                rep.last_edge = rise
+                return
+            if variant == "missing_stop" and job.shape == "S" and index >= order0:
+                rep.missing = 1
+                rep.last_edge = rep.pulses[-1][1]
+                return
+            rep.pulses.append((source0, rise, rise + high))
+            time = rise + high + self.width()
+        rep.last_edge = rep.pulses[-1][2] if job.shape == "P" else rep.pulses[-1][1]
+
+    def rep_chained(self, job, rep, t0, variant):
+        """Modes 3 and 4, the stop line armed by the start capture."""
+        source0, source1 = job.sources
+        order0, order1 = job.ordinals
+        if variant == "missing_start":
+            rep.missing = 0
+            rep.last_edge = t0
+            return
+        time = self.pulses_from(rep, source0, t0, order0 - 1) if order0 > 1 else t0
+        if job.shape == "D" and self.chance(0.3):
+            # A stop-channel pulse before the stop line is armed is never counted
+            early = self.uniform(t0, time + 1.0)
+            high = self.uniform(2.0, 6.0)
+            rep.pulses.append((source1, early, early + high))
+            time = max(time, early + high + 10.0)
+        if variant == "guard":
+            # A second rise two clocks after the start lands in the stop
+            # line's settling window. The retry starts afresh after it.
+            start = self.at_phase(time, self.uniform(0.1, 0.9))
+            rep.pulses.append((source0, start, start + 1.0))
+            high = self.width()
+            rep.pulses.append((source0, start + 2.0, start + 2.0 + high))
+            time = start + 2.0 + high + self.width()
+            time = self.pulses_from(rep, source0, time, order0 - 1) if order0 > 1 else time
+        start = self.at_phase(time, self.phase())
+        high = self.width()
+        if variant == "missing_stop":
+            rep.missing = 1
+            if job.shape == "P":
+                rep.open_pulse = (source0, start)
+                rep.last_edge = start
+            else:
+                rep.pulses.append((source0, start, start + high))
+                rep.last_edge = start + high
+            return
+        if job.shape == "S":
+            rep.pulses.append((source0, start, start + high))
+            time = start + high + self.width()
+            for _ in range(order1):
+                rise = self.at_phase(time, self.phase())
+                high = self.width()
+                rep.pulses.append((source0, rise, rise + high))
+                time = rise + high + self.width()
+            rep.last_edge = rep.pulses[-1][1]
+            return
+        if job.shape == "P":
+            # The stop is the fall of pulse order1 counted from the start
+            fall = start + high
+            rep.pulses.append((source0, start, fall))
+            for _ in range(order1 - 1):
+                rise = self.at_phase(fall + self.width(), self.phase())
+                fall = rise + self.width()
+                rep.pulses.append((source0, rise, fall))
+            rep.last_edge = fall
+            return
+        rep.pulses.append((source0, start, start + high))
+        first = start + self.uniform(12.0, 60.0)
+        stop = self.pulses_from(rep, source1, first, order1 - 1) if order1 > 1 else first
+        stop = self.at_phase(stop, self.phase())
+        rep.pulses.append((source1, stop, stop + self.width()))
+        rep.last_edge = stop
+        if first - start >= 30:
+            rep.abort_window = (start + 6, first - 10)
+
+    def rep_ratio(self, job, rep, t0, variant):
+        """Modes 5 and 6, three lines on one channel."""
+        source0 = job.sources[0]
+        order0 = job.ordinals[0]
+        if variant == "missing_start":
+            rep.missing = 0
+            rep.last_edge = t0
+            return
+        time = self.pulses_from(rep, source0, t0, order0 - 1) if order0 > 1 else t0
+        if variant == "guard":
+            # A low time of 2.5 clocks puts the next rise in the period
+            # line's guard window. The fall keeps clear of mid-clock, so
+            # the rise is seen two or three clocks after it.
+            start = self.at_phase(time, self.uniform(0.1, 0.9))
+            fall = self.at_phase(start + self.width(), self.uniform(0.1, 0.4) + self.pick([0.0, 0.5]))
+            rep.pulses.append((source0, start, fall))
+            high = self.width()
+            rep.pulses.append((source0, fall + 2.5, fall + 2.5 + high))
+            time = fall + 2.5 + high + self.width()
+            time = self.pulses_from(rep, source0, time, order0 - 1) if order0 > 1 else time
+        start = self.at_phase(time, self.phase())
+        fall = self.at_phase(start + self.width(), self.phase())
+        if variant == "missing_stop" and self.chance(0.5):
+            rep.missing = 1
+            rep.open_pulse = (source0, start)
+            rep.last_edge = start
+            return
+        rep.pulses.append((source0, start, fall))
+        if variant == "missing_stop":
+            rep.missing = 2
+            rep.last_edge = fall
+            return
+        rise = self.at_phase(fall + self.width(), self.phase())
+        rep.pulses.append((source0, rise, rise + self.width()))
+        rep.last_edge = rise
+
+    def glitch(self, job, rep, previous, t0):
+        """Start signal high at the arm, then low for about two clocks: a guard error and a retry."""
+        source0 = job.sources[0]
+        fall = rep.arm + MIX_MARGIN + self.uniform(0, 5)
+        if previous is None:
+            rep.pulses.append((source0, rep.arm - 15.0, fall))
+        else:
+            # Stretch the last pulse of the start source past this arm
+            index = max(i for i, pulse in enumerate(previous.pulses) if pulse[0] == source0)
+            previous.pulses[index] = (source0, previous.pulses[index][1], fall)
+        low = self.uniform(1.3, 2.7)
+        high = self.width()
+        rep.pulses.append((source0, fall + low, fall + low + high))
+        rep.first_edge = fall
+        rep.measured = None
+        rep.glitched = True
+        return max(t0, fall + low + high + self.width())
+
+    # ------------------------------------------------------------------------
+    # One job from its first arm to its end
+    # ------------------------------------------------------------------------
+    def lay_out(self, job, arm, count, missing=None, guard_rate=0.2, idle=None):
+        """`count` repetitions from the first arm, of which the last may miss an edge."""
+        reps = []
+        t0 = arm + MIX_MARGIN + (self.uniform(0, 20) if idle is None else idle)
+        for index in range(count):
+            rep = Rep(arm)
+            rep.first_edge = t0
+            variant = "normal"
+            if index == count - 1 and missing:
+                variant = missing
+            elif self.chance(guard_rate):
+                variant = "guard"
+            if variant == "guard" and job.mode <= 2:
+                variant = "normal"
+                previous = reps[-1] if reps else None
+                if job.shape != "P" and job.ordinals[0] == 1:
+                    t0 = self.glitch(job, rep, previous, t0)
+            if variant == "guard" and job.mode in (3, 4) and job.shape != "S":
+                variant = "normal"
+            if job.mode <= 2:
+                self.rep_together(job, rep, t0, variant)
+                if rep.glitched:
+                    rep.measured = None
+            elif job.mode <= 4:
+                self.rep_chained(job, rep, t0, variant)
+            else:
+                self.rep_ratio(job, rep, t0, variant)
+            rep.end = math.ceil(rep.last_edge) + 4
+            reps.append(rep)
+            if rep.missing is not None:
+                break
+            arm = rep.end + 1
+            t0 = arm + 14 + (self.uniform(0, 6) if self.chance(0.8) else self.uniform(20, 150))
+
+            # A fall after the capture releases the line again, so the next
+            # rise keeps clear of that release's guard window.
+            t0 = max(t0, max(fall for _, _, fall in rep.pulses) + self.uniform(10.0, 12.0))
+        return reps
+
+    def timeout_for(self, job, reps, wait=0, short=True):
+        """A timeout that lets every whole repetition finish and expires a missing one in quiet."""
+        need = max([rep.end - rep.arm + 15 for rep in reps if rep.missing is None] + [wait + 15, 10])
+        if reps[-1].missing is not None:
+            need = max(need, math.ceil(reps[-1].last_edge) - reps[-1].arm + 15)
+            return need + self.integer(0, 40)
+        if short:
+            return need + self.integer(0, 60)
+        return need + (self.integer(500, 200_000) if self.chance(0.9) else 0xFFFFFFFF)
+
+    def draw_missing(self, job):
+        if not self.chance(0.2):
+            return None
+        kinds = ["missing_start", "missing_stop"]
+        if job.mode <= 2 and job.shape == "D" and job.ordinals[1] == 1:
+            kinds.append("stop_only")
+        return self.pick(kinds)
+
+    def draw_count(self):
+        return self.integer(1, 3) if self.chance(0.7) else self.integer(4, 7)
+
+    def plan_run(self, job, arm, wait=0, guard_rate=0.2, trigger_ok=True):
+        """Repetitions, REPS, TIMEOUT, events and the end of a job armed at `arm`."""
+        count = self.draw_count()
+        reps = self.lay_out(job, arm, count, self.draw_missing(job), guard_rate)
+        job.timeout = self.timeout_for(job, reps, wait, short=self.chance(0.5))
+        job.reps = len(reps) + self.integer(0, 2) if reps[-1].missing is not None else len(reps)
+        self.plan_events(job, reps, trigger_ok)
+        if job.abort is not None:
+            job.end = job.abort
+        elif job.plan[-1].missing is not None:
+            job.end = job.plan[-1].arm + job.timeout
+        else:
+            job.end = job.plan[-1].end
+        if job.abort is not None or job.plan[-1].missing is not None:
+            job.cut = job.abort_cut or job.end
+
+    def plan_expiry(self, job, trigger, leave):
+        """One repetition whose last capture is seen in the cycle of expiry or in the one after."""
+        arm = trigger + tm.TRIG_TO_ARM
+        reps = self.lay_out(job, arm, 1, None, guard_rate=0, idle=self.uniform(150, 250))
+        cycle = self.completion(reps[0])
+        if cycle is None:
+            return False
+        late = self.chance(0.5)
+        job.timeout = cycle - arm - int(late)
+        if job.timeout < trigger - leave + 25:
+            return False
+        job.reps = 1 + (self.integer(0, 2) if late else 0)
+        job.plan = reps
+        job.events = []
+        job.end = cycle - int(late)
+        job.cut = cycle + 5 if late else None
+        return True
+
+    def completion(self, rep):
+        """Cycle in which a measured pair completes, when no edge is near a late capture."""
+        if rep.measured is None:
+            return None
+        if any(not 0.05 < time % 1.0 < 0.95 for time in rep.measured):
+            return None
+        return max(math.ceil(time) + CAPTURE_SEEN_CYCLES for time in rep.measured)
+
+    def plan_events(self, job, reps, trigger_ok):
+        """Reads, a missed trigger or an abort between or inside repetitions."""
+        events = []
+        if self.chance(0.1):
+            # Abort acting in the cycle a repetition completes: a repetition
+            # other than the last is kept and the job ends aborted, the last
+            # one ends the job without an error.
+            last = len(reps) - 1 if job.alone and reps[-1].missing is None and job.reps == len(reps) else len(reps) - 2
+            choices = [(index, self.completion(rep)) for index, rep in enumerate(reps[:last + 1])]
+            choices = [choice for choice in choices if choice[1] is not None]
+            if choices:
+                index, cycle = self.pick(choices)
+                job.abort = cycle
+                job.abort_cut = cycle + 5
+                job.plan = reps[:index + 1]
+                job.events = [(cycle, "abort", None)]
+                return
+        for index, rep in enumerate(reps):
+            if index and rep.first_edge - rep.arm >= 30 and self.chance(0.25):
+                events.append((rep.arm + 8, "status", None))
+            if trigger_ok and index and rep.first_edge - rep.arm >= 40 and self.chance(0.12):
+                events.append((rep.arm + 12, "trigger", None))
+        if self.chance(0.12):
+            choices = []
+            for index, rep in enumerate(reps):
+                if rep.missing is not None:
+                    break
+                if rep.first_edge - rep.arm >= 35:
+                    choices.append((index, rep.arm + 12, rep.first_edge - 10))
+                if rep.abort_window and rep.abort_window[1] - rep.abort_window[0] >= 4:
+                    choices.append((index, *rep.abort_window))
+            if choices:
+                index, low, high = self.pick(choices)
+                job.abort = math.ceil(self.uniform(low, high))
+                reps = reps[:index + 1]
+                events = [event for event in events if event[0] < job.abort - 15]
+                events.append((job.abort, "abort", None))
+        if job.flagged:
+            events = [event for event in events if event[1] != "trigger"]
+        job.plan = reps
+        job.events = sorted(events, key=lambda event: event[0])
+
+    def emit_run(self, job):
+        """Pins and timed commands of a planned job, pins cut where the job ends early."""
+        stop_at = job.cut
+        for rep in job.plan:
+            for source, rise, fall in rep.pulses:
+                if stop_at is not None and rise >= stop_at - 5:
+                    continue
+                if stop_at is not None and fall >= stop_at - 5:
+                    fall = stop_at + 10
+                self.level_pulse(source, rise, fall)
+            if rep.open_pulse and (stop_at is None or rep.open_pulse[1] < stop_at - 5):
+                source, rise = rep.open_pulse
+                self.level_pulse(source, rise, rep.arm + job.timeout + 12)
+        for cycle, kind, data in job.events:
+            if kind == "status" and self.cursor <= cycle:
+                self.read(cycle, tm.REG_STATUS)
+            elif kind == "trigger" and self.cursor <= cycle:
+                self.exact(cycle, "trigger")
+            elif kind == "abort":
+                # The abort acts in the cycle after its access phase
+                if self.cursor > cycle - 2:
+                    raise ValueError(f"random mix: abort at {cycle} behind the APB cursor {self.cursor}")
+                self.write(cycle - 2, tm.REG_CMD, tm.CMD_ABORT)
+            elif kind == "command":
+                if self.cursor > cycle - 2:
+                    raise ValueError(f"random mix: command at {cycle} behind the APB cursor {self.cursor}")
+                self.write(cycle - 2, tm.REG_CMD, data)
+            elif kind in ("push", "refused"):
+                # Staged ahead, so the CMD write acts in `cycle`
+                if self.cursor > cycle - 12:
+                    raise ValueError(f"random mix: push at {cycle} behind the APB cursor {self.cursor}")
+                self.push(cycle - 12, data[0], refused=kind == "refused", command=data[1])
+
+    # ------------------------------------------------------------------------
+    # Segments
+    # ------------------------------------------------------------------------
+    def segment_start(self, polarity):
+        for ch, level in sorted(polarity.items()):
+            self.set_idle(ch, level, self.now - 10)
+        self.cursor = max(self.now, self.cursor)
+        return self.cursor
+
+    def segment_plain(self):
+        polarity = {}
+        job = self.new_job(polarity)
+        job.alone = True
+        at = self.segment_start(polarity)
+        random_ready = self.chance(0.3)
+        if random_ready:
+            self.exact(at, "tready", "rand", self.integer(96, 200))
+        arm = at + MIX_PUSH + tm.PUSH_TO_LEAVE + tm.SETTLE_CYCLES + 1
+        self.plan_run(job, arm)
+
+        # An abort in the push's own write does not touch the pushed job
+        command = tm.CMD_PUSH | (self.pick([tm.CMD_ABORT, tm.CMD_FLUSH]) if self.chance(0.1) else 0)
+        if self.push(at, job, command=command) != at + MIX_PUSH:
+            raise ValueError("random mix: push of a plain job delayed")
+        self.emit_run(job)
+        self.now = job.end + MIX_CLEAN
+        if random_ready:
+            self.exact(max(job.end + 60, self.cursor), "tready", 1)
+            self.now += 100
+
+    def segment_trigger(self):
+        polarity = {}
+        job = self.new_job(polarity, trig=1)
+        at = self.segment_start(polarity)
+        leave = at + MIX_PUSH + tm.PUSH_TO_LEAVE
+        ready = leave + tm.SETTLE_CYCLES + 1
+        job.fate = self.pick(["trigger", "no_trigger", "abort_wait"], [0.8, 0.1, 0.1])
+        job.alone = True
+        if job.fate == "trigger" and job.mode <= 2 and job.shape == "D" and self.chance(0.3):
+            trigger = ready + self.integer(30, 120)
+            if self.plan_expiry(job, trigger, leave):
+                self.push(at, job)
+                self.exact(trigger, "trigger")
+                self.emit_run(job)
+                self.now = job.end + MIX_CLEAN
+                return
+        if job.fate == "trigger":
+            trigger = ready + self.integer(30, 120)
+            self.plan_run(job, trigger + tm.TRIG_TO_ARM, wait=trigger - leave + 10)
+            self.push(at, job)
+            if self.chance(0.4):
+                self.read(ready + 10, tm.REG_STATUS)
+            self.exact(trigger, "trigger")
+            self.emit_run(job)
+            self.now = job.end + MIX_CLEAN
+            return
+        job.reps = self.integer(1, 5)
+        if job.fate == "no_trigger":
+            job.timeout = self.integer(60, 400)
+            self.push(at, job)
+            self.now = leave + job.timeout + MIX_CLEAN
+            return
+        job.timeout = 100_000
+        self.push(at, job)
+        abort = ready + self.integer(30, 200)
+        self.write(abort - 2, tm.REG_CMD, tm.CMD_ABORT)
+        self.now = abort + MIX_CLEAN
+
+    def segment_pair(self):
+        """A plain job with a trigger-wait job queued behind it."""
+        polarity = {}
+        job = self.new_job(polarity)
+        second = self.new_job(polarity, trig=1)
+        at = self.segment_start(polarity)
+        arm = at + MIX_PUSH + tm.PUSH_TO_LEAVE + tm.SETTLE_CYCLES + 1
+        self.plan_run(job, arm)
+        ready = job.end + tm.PUSH_TO_LEAVE + tm.SETTLE_CYCLES + 1
+        trigger = ready + MIX_MARGIN + self.integer(10, 60)
+        self.plan_run(second, trigger + tm.TRIG_TO_ARM, wait=trigger - job.end + 10, trigger_ok=False)
+        self.push(at, job)
+        self.push(self.cursor, second)
+        self.emit_run(job)
+        self.exact(trigger, "trigger")
+        self.emit_run(second)
+        self.now = second.end + MIX_CLEAN
+
+    def segment_queue(self):
+        """Eight trigger-wait jobs behind a waiting one, a ninth push refused, CMD combinations."""
+        polarity = {}
+        jobs = [self.new_job(polarity, trig=1) for _ in range(9)]
+        spare = self.new_job(polarity, trig=1)
+        at = self.segment_start(polarity)
+
+        # Every run is planned before the pushes, because each descriptor
+        # carries the timeout that its run needs. The queue holds the jobs
+        # behind the running one in `order`.
+        first = at + MIX_PUSH
+        previous = first
+        order = list(jobs)
+        index = 0
+        combined = False
+        while index < len(order):
+            job = order[index]
+            leave = previous + tm.PUSH_TO_LEAVE
+            ready = leave + tm.SETTLE_CYCLES + 1
+            if index == 0:
+                ready = at + 9 * (MIX_PUSH + 1) + 40
+            job.fate = "trigger"
+            if index and self.chance(0.12):
+                job.fate = "no_trigger"
+            elif index and self.chance(0.1):
+                job.fate = "abort_wait"
+            index += 1
+            if job.fate == "no_trigger":
+                job.reps = self.integer(1, 4)
+                job.timeout = self.integer(60, 300)
+                previous = leave + MIX_MARGIN + job.timeout
+                continue
+            job.trigger = ready + MIX_MARGIN + self.integer(10, 60)
+            if job.fate == "abort_wait":
+                job.reps = self.integer(1, 4)
+                job.timeout = 100_000
+                job.abort = job.trigger
+                previous = job.abort
+                continue
+            self.plan_run(job, job.trigger + tm.TRIG_TO_ARM, wait=job.trigger - previous + 40, guard_rate=0.15)
+            previous = job.end
+            gaps = [rep for rep in job.plan if rep.first_edge - rep.arm >= 45 and rep.missing is None]
+            if combined or job.abort is not None or not gaps or not self.chance(0.3):
+                continue
+
+            # One CMD write with several actions while the job waits for an edge
+            combined = True
+            cycle = gaps[0].arm + 20
+            queued = len(order) - index
+            kind = self.pick(["flush", "abort_flush", "push_flush", "push_abort"])
+            job.events = [e for e in job.events if abs(e[0] - cycle) > 20]
+            if kind in ("abort_flush", "push_abort") and not (kind == "push_abort" and queued >= 8):
+                job.abort = job.cut = job.end = cycle
+                job.plan = job.plan[:job.plan.index(gaps[0]) + 1]
+                job.events = [e for e in job.events if e[0] < cycle - 20]
+                previous = cycle
+            if kind == "flush":
+                job.events.append((cycle, "command", tm.CMD_FLUSH))
+                del order[index:]
+            elif kind == "abort_flush":
+                job.events.append((cycle, "command", tm.CMD_ABORT | tm.CMD_FLUSH))
+                del order[index:]
+            elif queued >= 8 and not job.flagged:
+                # A push to the full queue is refused and takes the flush or
+                # the abort of its write with it
+                spare.reps = 1
+                spare.timeout = 100
+                job.events.append((cycle, "refused", (spare, tm.CMD_PUSH | self.pick([tm.CMD_FLUSH, tm.CMD_ABORT]))))
+            elif queued >= 8:
+                job.events.append((cycle, "command", tm.CMD_FLUSH))
+                del order[index:]
+            else:
+                bits = tm.CMD_PUSH | (tm.CMD_FLUSH if kind == "push_flush" else tm.CMD_ABORT)
+                if kind == "push_flush":
+                    del order[index:]
+                order.append(spare)
+                job.events.append((cycle, "push", (spare, bits)))
+            job.events.sort(key=lambda event: event[0])
+
+        for job in jobs:
+            self.push(self.cursor, job)
+        self.read(self.cursor, tm.REG_STATUS)
+        extra = self.new_job(polarity, trig=int(self.chance(0.5)))
+        extra.reps = 0 if self.chance(0.3) else 2
+        extra.timeout = 100
+        self.push(self.cursor, extra, refused=True)
+        self.read(self.cursor, tm.REG_STATUS)
+        self.read(self.cursor, tm.REG_ERR_INFO)
+        for job in order:
+            if job.fate == "trigger":
+                self.exact(job.trigger, "trigger")
+                self.emit_run(job)
+            elif job.fate == "abort_wait":
+                self.write(job.abort - 2, tm.REG_CMD, tm.CMD_ABORT)
+        self.now = previous + MIX_CLEAN
+
+    def segment_stall(self):
+        """A periodic clock measured by jobs whose every result is the same, the stream held off."""
+        polarity = {}
+        ch, falling = self.pick_channel(polarity)
+        at = self.segment_start(polarity)
+        period = self.integer(20, 28)
+        high = self.integer(8, period - 12)
+        jobs = []
+        for _ in range(self.integer(1, 3)):
+            # Start ordinal 2 or 3 releases the start line after a fall, so a
+            # repetition armed late by a full stream still finds a whole period.
+            mode = self.pick([2, 3, 4, 5, 6])
+            job = MixJob(mode, self.next_tag(), 0, int(self.chance(0.9)), self.pick([0, 8, 16]))
+            job.ordinals = [self.integer(2, 3), 1]
+            if mode == 4:
+                job.sources = [(ch, falling), (ch, falling)]
+            else:
+                job.sources = [(ch, falling), (ch, 1 - falling), (ch, falling)]
+                job.stop_word = (0, 0, 0, 0)
+            job.reps = self.integer(30, 90)
+            job.timeout = 6 * period + 60
+            jobs.append(job)
+        for job in jobs:
+            at = self.push(at, job) + 1
+        clock = at + 30
+        hold = clock + self.integer(50, 300)
+        low = self.integer(1_500, 4_000)
+        spread = self.integer(0, 1500) if self.chance(0.7) else 0
+        reps = sum(job.reps for job in jobs)
+        stop = clock + reps * 3 * period + len(jobs) * (4 * period + 40) + low + spread + 1_200
+        self.exact(hold, "tready", 0)
+        for index in range(self.integer(0, 3)):
+            self.read(hold + 100 + 200 * index, tm.REG_PERIOD_FS if index % 2 else tm.REG_ID)
+        if spread:
+            self.exact(hold + low, "tready", "rand", self.integer(8, 48))
+        self.exact(hold + low + spread, "tready", 1)
+        time = clock + self.uniform(0.05, 0.95)
+        while time < stop:
+            self.level_pulse((ch, falling), time, time + high)
+            time += period
+        self.now = stop + MIX_CLEAN
+
+    def clean_point(self):
+        """Counters and error registers read, cleared or provoked with no job running."""
+        self.cursor = max(self.now, self.cursor)
+        at = self.cursor
+        for address in (tm.REG_STATUS, tm.REG_JOBS_DONE, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS,
+                        tm.REG_IRQ_STATUS, tm.REG_MISSED_TRIG, tm.REG_CAL_HITS):
+            if self.chance(0.4):
+                at = self.read(at, address) + 1
+        if self.chance(0.3):
+            self.exact(self.cursor, "irq")
+        if self.chance(0.25):
+            self.write(self.cursor + 2, tm.REG_ERR_INFO, 0)
+        if self.chance(0.15):
+            self.write(self.cursor, tm.REG_ERR_FLAGS, self.integer(0, 0xFFF))
+        if self.chance(0.2):
+            self.write(self.cursor, tm.REG_IRQ_STATUS, self.integer(0, 0x3F))
+        if self.chance(0.1):
+            self.write(self.cursor, tm.REG_MISSED_TRIG, 0)
+        if self.chance(0.1):
+            self.write(self.cursor, tm.REG_IRQ_EN, self.integer(0, 0x3F))
+
+        # Conversion and linear-table registers change only between jobs.
+        # TAP_NOMINAL stays within 7 % of the taps, so every fine time keeps
+        # the slip rules on the side of the true phase.
+        if self.chance(0.1):
+            self.write(self.cursor, tm.REG_PERIOD_FS, self.integer(1_000_000, 50_000_000))
+        if self.chance(0.1):
+            self.write(self.cursor, tm.REG_TAP_NOMINAL, self.integer(62_000, 71_000))
+        if self.chance(0.1):
+            job = self.new_job({}, trig=int(self.chance(0.5)))
+            job.timeout = 0 if self.chance(0.5) else 100
+            if job.timeout:
+                job.hist_shift = 48
+            self.push(self.cursor + 4, job, refused=True)
+
+        # The cycle in which a missed trigger reaches the registers is not
+        # specified, so no access follows within 20 clocks.
+        if self.chance(0.15):
+            self.exact(self.cursor + 4, "trigger")
+            self.cursor += 20
+        self.now = max(self.now, self.cursor + 10)
+
+
+def case_random_mix(b, segments):
+    mix = JobMix(b)
+    mix.write(20, tm.REG_IRQ_EN, mix.integer(0, 0x3F))
+    kinds = ["plain", "trigger", "pair", "queue", "stall"]
+    for _ in range(segments):
+        getattr(mix, "segment_" + mix.pick(kinds, [0.38, 0.25, 0.15, 0.1, 0.12]))()
+        mix.clean_point()
+    for address in (tm.REG_STATUS, tm.REG_JOBS_DONE, tm.REG_ERR_FLAGS, tm.REG_MISSED_TRIG):
+        mix.read(mix.cursor + 10, address)
+    b.intended += ["guard error", "abort in the cycle a repetition completes", "captured close to the timeout"]
+    b.end = mix.cursor + 300
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -1221,6 +2108,9 @@ def case_list(profiles):
         ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
         ("guard_retry_expiry_g1", "expiry in the discard cycle of a retry, stop captured in it",
          case_guard_retry_expiry_g1),
+        ("random_mix_1", "random job mix, first seed", lambda b: case_random_mix(b, 100)),
+        ("random_mix_2", "random job mix, second seed", lambda b: case_random_mix(b, 100)),
+        ("random_mix_3", "random job mix, third seed", lambda b: case_random_mix(b, 100)),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

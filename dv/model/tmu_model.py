@@ -356,6 +356,10 @@ class Model:
         state = self.lines[line]
         if state.state == "settle":
             return cycle + 1
+        # A line with nothing left to count releases in the cycle after its
+        # arm when its level is low, whether or not its source changes soon.
+        if state.state == "count" and state.counted >= job.ordinal(line) - 1:
+            return cycle + 1
         if any(own == line and cycle < release + GUARD_CYCLES + NEAR for own, release in job.windows):
             return cycle + 1
         if state.state == "captured" and cycle < state.seen + 1:
