@@ -636,6 +636,28 @@ sections and design-review findings that they show.
        named) and in g+2 (line 1 named), no discarded attempt, relies on a
        capture being seen one clock after its word
      - 6.3, 6.4, 10
+   * - ``reset_random_1``, ``reset_random_2``, ``reset_random_3``
+     - mixed jobs with records and random TREADY, twelve or more resets of
+       either domain at random cycles and lengths (records held on the stream
+       with TREADY raised in reset, a job's arm, queued jobs, a trigger wait,
+       one or several measurements, twice in a row), a trigger in a main
+       reset, an access and a trigger in the first cycle after each reset, and
+       a job after each reset
+     - 2.2, 5, 6.2, 12
+   * - ``cal_random_1``
+     - phase-shifted reset in a calibration or its pass, a job started in the
+       pass keeps the linear table, requests in the pass and while the
+       exchange is pending, continuous recalibration paused by jobs, exchanges
+       with a table from a paused collection (two or four requests in one
+       job), main reset in a later collection or pass, CAL_START in the clear
+       while a job holds the lines
+     - 2.2, 7.3, 12
+   * - ``cal_random_2``
+     - two main resets in a calibration and in the following clear, CAL_START
+       in the clear, phase-shifted reset in the next calibration, CAL_START
+       while an exchange is pending, a request in a pass with a calibrated
+       standby table, CAL_STOP alone, with CAL_START and in a pass
+     - 2.2, 7.3, 12
 
 5.2 Full-Size Runs
 ------------------

@@ -1147,6 +1147,671 @@ def case_cal_swap_requests(b):
     b.end = done + 600 + 200 + 300
 
 
+# ============================================================================
+# Random resets and calibration
+# ============================================================================
+FALLING_START = (0, 0, 1, 1)
+FALLING_STOP = (0, 1, 1, 1)
+WIDTH_START = (3, 0, 0, 1)
+WIDTH_STOP = (3, 0, 1, 1)
+PERIOD_EDGE = (2, 1, 0, 1)
+RATIO_EDGES = ((5, 0, 0, 1), (5, 1, 0, 1))
+UNUSED_EDGE = (0, 0, 0, 1)
+APB_CYCLES = 2
+JOB_SLOT = 60
+QUIET_CYCLES = 250
+DRAIN_CYCLES = 300
+RESET_REGISTERS = (tm.REG_ID, tm.REG_CTRL, tm.REG_IRQ_EN, tm.REG_PERIOD_FS, tm.REG_TAP_NOMINAL,
+                   tm.REG_JOB_REPS, tm.REG_JOB_CTRL)
+EVENT_REGISTERS = (tm.REG_STATUS, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS, tm.REG_MISSED_TRIG,
+                   tm.REG_JOBS_DONE, tm.REG_CAL_HITS)
+
+
+class Stress:
+    """Random stimulus in time order, with the APB cursor that the testbench keeps."""
+
+    def __init__(self, b):
+        self.b = b
+        self.rng = b.rng
+        self.cursor = 0
+        self.ready = 8 + tm.PREADY_AFTER_RELEASE
+        self.tag = 0x10
+        self.probability = 128
+
+        # Falling-edge jobs measure low pulses on channels that rest high
+        for edge in (FALLING_START, FALLING_STOP):
+            b.pin(channel(edge), fs(20.5), 1)
+
+    # commands -----------------------------------------------------------------
+    def free(self, at):
+        if at < self.cursor:
+            raise ValueError(f"{self.b.name}: command at cycle {at} before the APB is free in {self.cursor}")
+
+    def transfer(self, at):
+        access = max(max(at, self.cursor) + 1, self.ready)
+        self.cursor = access + 1
+        return access
+
+    def write(self, at, address, data):
+        self.free(at)
+        self.b.write(at, address, data)
+        return self.transfer(at)
+
+    def write_err(self, at, address, data):
+        self.free(at)
+        self.b.write_err(at, address, data)
+        return self.transfer(at)
+
+    def read(self, at, address, mask=0xFFFFFFFF):
+        self.free(at)
+        self.b.read(at, address, mask)
+        return self.transfer(at)
+
+    def trigger(self, at):
+        self.free(at)
+        self.b.trigger(at)
+
+    def tready(self, at, value, probability=None):
+        self.free(at)
+        self.b.tready(at, value, probability)
+
+    def irq(self, at):
+        self.free(at)
+        self.b.irq(at)
+
+    def reset(self, at, domain, length):
+        self.free(at)
+        self.b.reset(at, domain, length)
+        if domain == "main":
+            self.ready = max(self.ready, at + length + tm.PREADY_AFTER_RELEASE)
+
+    def spread(self, low, high, count, step=16):
+        """Sorted random cycles in [low, high) at least `step` apart."""
+        grid = np.arange(low, high, step)
+        if len(grid) < count:
+            raise ValueError(f"{self.b.name}: no room for {count} commands in cycles {low} to {high}")
+        return sorted(int(c) for c in self.rng.choice(grid, count, replace=False))
+
+    # jobs ---------------------------------------------------------------------
+    def job(self, at, first=None, mode=None, reps=None, trig=0, limit=None, pins=True, report=1):
+        """Push one job in cycle `at` and draw its edges from cycle `first`."""
+        rng = self.rng
+        mode = int(rng.integers(0, 7)) if mode is None else mode
+        reps = int(rng.integers(2, 7)) if reps is None else reps
+        first = at + 100 if first is None else first
+        start, stop, last, busy = self.edges(mode, reps, first, limit) if pins else (*self.selects(mode), first, first)
+        tag = self.tag
+        self.tag = self.tag + 1 if self.tag < 0xFF else 0x10
+        self.free(at)
+        self.b.push(at, mode=mode, start=start, stop=stop, reps=reps, timeout=20000 if trig else 5000,
+                    tag=tag, trig=trig, report=report, hist_shift=int(rng.integers(0, 25)))
+        for _ in range(6):
+            access = self.transfer(at)
+        return dict(access=access, leave=access + tm.PUSH_TO_LEAVE, first=first, last=last, busy=busy,
+                    mode=mode, reps=reps)
+
+    @staticmethod
+    def selects(mode):
+        if mode <= 2:
+            return (FALLING_START, FALLING_STOP) if mode == 1 else (START_CH, STOP_CH)
+        if mode == 3:
+            return WIDTH_START, WIDTH_STOP
+        if mode == 4:
+            return PERIOD_EDGE, PERIOD_EDGE
+        return RATIO_EDGES[mode - 5], UNUSED_EDGE
+
+    def edges(self, mode, reps, first, limit):
+        """Pin edges for one job, none from cycle `limit` on.
+
+        Returns the selects, the last cycle with pin activity and the first
+        edge of the last repetition, before which the job cannot end.
+        """
+        b, rng = self.b, self.rng
+        limit = 1 << 62 if limit is None else limit
+        start, stop = self.selects(mode)
+        last = first
+        busy = first
+        if mode <= 3:
+            falling = int(mode == 1)
+            for index in range(reps):
+                base = first + JOB_SLOT * index
+                if base >= limit:
+                    break
+                t_start = fs(base + rng.uniform(0.0, 1.0))
+                busy = t_start // T
+                if mode == 3:
+                    width = fs(rng.uniform(14.0, 30.0))
+                    b.pulse(channel(start), t_start, width)
+                    last = (t_start + width) // T + 1
+                    continue
+                t_stop = t_start + int(rng.uniform(0.2e6, 40e6))
+                b.pulse(channel(start), t_start, fs(8.0), invert=falling)
+                b.pulse(channel(stop), t_stop, fs(8.0), invert=falling)
+                last = (t_stop + fs(8.0)) // T + 1
+            return start, stop, last, busy
+
+        # Period and ratio jobs take two pulses a repetition
+        time = fs(first + rng.uniform(0.0, 1.0))
+        for index in range(2 * reps + 4):
+            if time // T >= limit:
+                break
+            if index == 2 * reps - 2:
+                busy = time // T
+            if mode == 4:
+                width = fs(rng.uniform(5.0, 12.0))
+                b.pulse(channel(start), time, width)
+                last = (time + width) // T + 1
+                time += fs(rng.uniform(24.0, 40.0))
+            else:
+                width = fs(rng.uniform(12.0, 14.0))
+                b.pulse(channel(start), time, width)
+                last = (time + width) // T + 1
+                time += width + fs(rng.uniform(12.0, 14.0))
+        return start, stop, last, busy
+
+    def plain(self, at, reads=True):
+        """One measuring job from a quiet state. Returns the next quiet cycle."""
+        rng = self.rng
+        if rng.random() < 0.3:
+            self.write(at, tm.REG_PERIOD_FS, int(rng.integers(2_700_000, 2_860_000)))
+            self.write(at + 2, tm.REG_TAP_NOMINAL, int(rng.integers(60_000, 72_000)))
+            at += 4
+        job = self.job(at)
+        if reads:
+            check = job["last"] + 150
+            self.read(check, tm.REG_STATUS, 0x7F)
+            self.read(check + 2, tm.REG_JOBS_DONE)
+            self.irq(check + 4)
+            if rng.random() < 0.5:
+                self.read(check + 6, tm.REG_ERR_INFO)
+                self.write(check + 8, tm.REG_ERR_INFO, 0)
+        return job["last"] + QUIET_CYCLES
+
+    # resets -------------------------------------------------------------------
+    def ps_clear(self, at, length):
+        """True when no pin change is seen within 4 cycles of a bound of this reset's coarse window."""
+        begin = at + 1 - tm.PS_WINDOW_BEFORE
+        end = at + length + tm.PS_SYNC_TO_MAIN + tm.PS_WINDOW_AFTER
+        for _, time, _ in self.b.pins:
+            seen = seen_cycle(time)
+            if abs(seen - begin) <= 4 or abs(seen - end - 1) <= 4:
+                return False
+        return True
+
+    def ps_reset(self, low, high, longest=30, trigger_after=None, cover=None, optional=False):
+        """Phase-shifted reset at a random cycle in [low, high) whose window bounds avoid every edge.
+
+        With `cover`, the window also holds that cycle. With `optional`, no
+        reset is placed when none fits.
+        """
+        for _ in range(2000):
+            at = int(self.rng.integers(low, high))
+            length = int(self.rng.integers(1, longest + 1))
+            if trigger_after is not None and at + length < trigger_after:
+                continue
+            end = at + length + tm.PS_SYNC_TO_MAIN + tm.PS_WINDOW_AFTER
+            if cover is not None and not at + 1 - tm.PS_WINDOW_BEFORE + 5 <= cover <= end - 5:
+                continue
+            if at >= self.cursor and self.ps_clear(at, length):
+                self.reset(at, "ps", length)
+                return at, length
+        if optional:
+            return None
+        raise ValueError(f"{self.b.name}: no phase-shifted reset fits in cycles {low} to {high}")
+
+    def after_main(self, at, length, writes):
+        """Read, write and trigger from the first cycle with PREADY high after a main reset."""
+        rng = self.rng
+        ready = at + length + tm.PREADY_AFTER_RELEASE
+        at = max(at, self.cursor)
+        # The block may leave reset in any cycle before PREADY first rises, so
+        # a trigger there may be ignored or missed. The trigger goes in the
+        # first cycle with PREADY high or in the next one.
+        if rng.random() < 0.5:
+            address = int(rng.choice(RESET_REGISTERS + EVENT_REGISTERS))
+            self.read(int(rng.integers(at, ready)), address)
+            self.trigger(ready + 1)
+            write = ready + 1
+        else:
+            address = int(rng.choice(RESET_REGISTERS))
+            self.trigger(ready)
+            self.read(ready, address)
+            write = ready + 2
+        self.first_write(write, writes)
+        return ready
+
+    def after_ps(self, at, length, reads, writes, early=()):
+        """Read, write and trigger from the first cycle after a phase-shifted reset ends.
+
+        A register in `early` is read only when the read comes before the trigger.
+        """
+        rng = self.rng
+        release = at + length
+        if rng.random() < 0.5:
+            self.read(release - 1, int(rng.choice(reads + early)))
+            self.trigger(release + 1)
+            write = release + 1
+        else:
+            self.trigger(release)
+            self.read(release, int(rng.choice(reads)))
+            write = release + 2
+        self.first_write(write, writes)
+        return release
+
+    def first_write(self, at, writes):
+        # The specification gives no latency from a trigger to its missed
+        # trigger error, so nothing that records or clears an error follows
+        # the trigger this closely.
+        rng = self.rng
+        kind = writes[int(rng.integers(0, len(writes)))]
+        if kind == "irq":
+            self.write(at, tm.REG_IRQ_EN, int(rng.integers(0, 0x40)))
+        elif kind == "period":
+            self.write(at, tm.REG_PERIOD_FS, int(rng.integers(2_700_000, 2_860_000)))
+        elif kind == "tap":
+            self.write(at, tm.REG_TAP_NOMINAL, int(rng.integers(60_000, 72_000)))
+        else:
+            self.write(at, tm.REG_JOB_CTRL, push_words(mode=2, start=START_CH, tag=0xEE)[0])
+
+
+# ----------------------------------------------------------------------------
+# Resets under traffic
+# ----------------------------------------------------------------------------
+MAIN_WRITES = ("irq", "period", "tap", "stage")
+PS_WRITES = ("irq", "stage")
+RESET_CONTEXTS = (("main", "stream"), ("main", "arm"), ("main", "queue"),
+                  ("ps", "mid"), ("ps", "arm"), ("ps", "wait"), ("ps", "stream"))
+
+
+def reset_main_stream(s, at):
+    # Records left before TREADY falls are all sent first, so every record
+    # after it is one that the reset discards.
+    rng = s.rng
+    s.tready(at, 1)
+    low = at + DRAIN_CYCLES
+    s.tready(low, 0)
+    first = low + 100
+    reset = first + 100 + int(rng.integers(0, 150))
+    s.job(low + 10, first=first, reps=int(rng.integers(4, 8)), limit=reset)
+    for _ in range(int(rng.integers(0, 3))):
+        s.job(s.cursor + 2, pins=False)
+    length = int(rng.integers(2, 31))
+    s.reset(reset, "main", length)
+
+    # TREADY rises while the domain is still in reset, when no beat may be
+    # offered
+    s.tready(reset + 1, 1)
+    return reset, length
+
+
+def reset_main_arm(s, at):
+    rng = s.rng
+    s.tready(at, 1)
+    s.job(at + DRAIN_CYCLES, pins=False)
+    if rng.random() < 0.5:
+        s.job(s.cursor, pins=False)
+        reset = s.cursor + int(rng.integers(0, 6))
+    else:
+        # From the cycle the job leaves the queue to its first arm
+        reset = s.cursor + int(rng.integers(0, 9))
+    length = int(rng.integers(1, 31))
+    s.reset(reset, "main", length)
+    return reset, length
+
+
+def reset_main_queue(s, at):
+    rng = s.rng
+    s.tready(at, 1)
+    s.job(at + DRAIN_CYCLES, trig=1, pins=False)
+    for _ in range(int(rng.integers(1, 4))):
+        s.job(s.cursor, pins=False)
+    s.read(s.cursor + 4, tm.REG_STATUS, 0x7F)
+    reset = s.cursor + int(rng.integers(2, 200))
+    length = int(rng.integers(1, 31))
+    s.reset(reset, "main", length)
+    return reset, length
+
+
+def reset_ps_mid(s, at):
+    rng = s.rng
+    job = s.job(at, reps=int(rng.integers(4, 9)))
+    reads = RESET_REGISTERS + (tm.REG_STATUS,)
+    if rng.random() < 0.3:
+        # Long reset over several measurements
+        longest = job["busy"] - job["first"] - 60
+        s.after_ps(*s.ps_reset(job["first"] - 40, job["first"], longest=longest), reads, PS_WRITES)
+    else:
+        # Short reset ending in the first half of the job, mostly over an edge
+        half = (job["first"] + job["busy"]) // 2
+        seen = [seen_cycle(time) for _, time, _ in s.b.pins if job["first"] <= time // T < half - 60]
+        cover = seen[int(rng.integers(0, len(seen)))] if seen and rng.random() < 0.7 else None
+        s.after_ps(*s.ps_reset(job["first"] - 40, half - 60, longest=60, cover=cover), reads, PS_WRITES)
+        if rng.random() < 0.35:
+            # Again within a few cycles of the release
+            again = s.ps_reset(s.cursor, s.cursor + 3, optional=True)
+            if again is not None:
+                s.after_ps(*again, reads, PS_WRITES)
+
+    # The missed trigger and a measurement flagged by the reset reach
+    # ERR_INFO in an order that depends on the free result latency, so it is
+    # cleared before anything reads it.
+    s.write(job["last"] + 200, tm.REG_ERR_INFO, 0)
+    return job["last"] + QUIET_CYCLES
+
+
+def reset_ps_arm(s, at):
+    job = s.job(at)
+    low = job["access"] + 1
+    reset, length = s.ps_reset(low, job["leave"] + 8, trigger_after=job["leave"] + 9)
+    s.after_ps(reset, length, RESET_REGISTERS, PS_WRITES)
+    return job["last"] + QUIET_CYCLES
+
+
+def reset_ps_wait(s, at):
+    job = s.job(at, trig=1, pins=False)
+    ready = job["leave"] + 1 + tm.SETTLE_CYCLES
+    reset, length = s.ps_reset(ready + 20, ready + 80)
+    release = s.after_ps(reset, length, RESET_REGISTERS, PS_WRITES, early=(tm.REG_STATUS,))
+
+    # The trigger arms the job, its edges follow the coarse window
+    last = s.edges(job["mode"], job["reps"], release + 40, None)[2]
+    return last + QUIET_CYCLES
+
+
+def reset_ps_stream(s, at):
+    rng = s.rng
+    job = s.job(at)
+    low = job["last"] + 5
+    s.tready(low, 0)
+    reset, length = s.ps_reset(low + 5, low + 100)
+    s.after_ps(reset, length, RESET_REGISTERS + (tm.REG_STATUS,), PS_WRITES)
+    s.tready(s.cursor + int(rng.integers(5, 60)), "rand", s.probability)
+    return s.cursor + QUIET_CYCLES
+
+
+def case_reset_random(b, seed):
+    b.seed = seed
+    s = Stress(b)
+    rng = b.rng
+    s.probability = int(rng.integers(64, 225))
+    s.write(30, tm.REG_IRQ_EN, int(rng.integers(0, 0x40)))
+    s.tready(40, "rand", s.probability)
+    contexts = list(RESET_CONTEXTS)
+    contexts = [contexts[i] for i in rng.permutation(len(contexts))]
+    contexts += [RESET_CONTEXTS[i] for i in rng.integers(0, len(RESET_CONTEXTS), 5)]
+    handlers = {("main", "stream"): reset_main_stream, ("main", "arm"): reset_main_arm,
+                ("main", "queue"): reset_main_queue, ("ps", "mid"): reset_ps_mid, ("ps", "arm"): reset_ps_arm,
+                ("ps", "wait"): reset_ps_wait, ("ps", "stream"): reset_ps_stream}
+    at = s.plain(100)
+    for domain, context in contexts:
+        if domain == "main":
+            reset, length = handlers[(domain, context)](s, at)
+            if length >= 4 and rng.random() < 0.5:
+                # Ignored while the domain is in reset
+                s.trigger(reset + int(rng.integers(1, length - 1)))
+            ready = s.after_main(reset, length, MAIN_WRITES)
+            s.tready(s.cursor, "rand", s.probability)
+            if rng.random() < 0.35:
+                # Again within a few cycles of the first cycle with PREADY high
+                reset = s.cursor + int(rng.integers(0, 4))
+                length = int(rng.integers(1, 31))
+                s.reset(reset, "main", length)
+                ready = s.after_main(reset, length, MAIN_WRITES)
+            if rng.random() < 0.5:
+                # The staged descriptor is back at zero, so the push is refused
+                s.write_err(ready + 14, tm.REG_CMD, tm.CMD_PUSH)
+            s.read(ready + 20, tm.REG_MISSED_TRIG)
+            s.read(ready + 22, tm.REG_ERR_INFO)
+            s.irq(ready + 24)
+            at = ready + 40
+        else:
+            at = handlers[(domain, context)](s, at)
+        # Every reset is followed by a job that must measure correctly
+        at = s.plain(at)
+    for address in (tm.REG_JOBS_DONE, tm.REG_MISSED_TRIG, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS,
+                    tm.REG_IRQ_STATUS, tm.REG_STATUS):
+        s.read(at, address)
+        at += APB_CYCLES
+    s.irq(at)
+    b.end = at + 100
+
+
+# ----------------------------------------------------------------------------
+# Calibration under swaps and resets
+# ----------------------------------------------------------------------------
+CTRL_CONTINUOUS = 0x1
+CTRL_REPORT = 0x2
+PASS_BOUND = 1000
+STATUS_JOB_CAL = 0xF83
+
+
+def cal_swap_at(s, at):
+    return s.write(at, tm.REG_CMD, tm.CMD_CAL_SWAP)
+
+
+def cal_pass_job(s, end):
+    """A job that leaves the queue in the pass of a collection with records, so it keeps the linear table."""
+    rng = s.rng
+    return s.job(int(rng.integers(end + 60, end + 300)), first=end + 1300, reps=int(rng.integers(3, 7)))
+
+
+def cal_pass_requests(s, end, job, start_next):
+    rng = s.rng
+
+    # The records of the pass last 771 clocks, so a request before then lies
+    # inside the pass and is ignored.
+    cal_swap_at(s, int(rng.integers(s.cursor + 2, end + 650)))
+    s.read(s.cursor + 2, tm.REG_STATUS, STATUS_JOB_CAL)
+    s.read(s.cursor + 2, tm.REG_CAL_HITS)
+
+    # The pass has finished by now: the exchange is pending until the job
+    # ends, and further requests change nothing. A CAL_START here starts the
+    # next collection paused, because no collection or pass is in progress.
+    count = int(rng.integers(1, 4))
+    times = s.spread(end + PASS_BOUND + 50, job["busy"], count + 2 + start_next)
+    if start_next:
+        s.write(times.pop(0), tm.REG_CMD, tm.CMD_CAL_START)
+    for index, at in enumerate(times):
+        if index == 0:
+            s.read(at, tm.REG_STATUS, STATUS_JOB_CAL)
+        elif index == 1:
+            s.read(at, tm.REG_CAL_HITS)
+        else:
+            cal_swap_at(s, at)
+
+
+def cal_paused_jobs(s, at, control):
+    """Jobs on the calibrated table that pause a collection, with requests that are ignored."""
+    rng = s.rng
+    s.tready(at, "rand", int(rng.integers(64, 225)))
+    for index in range(int(rng.integers(2, 5))):
+        job = s.job(at)
+        if rng.random() < 0.7:
+            cal_swap_at(s, int(rng.integers(job["first"], job["busy"])))
+        if index == 0:
+            s.write(s.cursor + 4, tm.REG_CMD, tm.CMD_CAL_START)
+            s.write(s.cursor + 2, tm.REG_CTRL, control)
+        at = job["last"] + 150
+        s.read(at, tm.REG_STATUS, STATUS_JOB_CAL)
+        at += 10
+        if rng.random() < 0.5:
+            cal_swap_at(s, at)
+            at += 10
+
+    # Passes with records must see a ready stream, or they end later than
+    # the model assumes
+    s.tready(at, 1)
+    return at + 10
+
+
+def cal_ping_pong(s, at):
+    """Exchanges between the exact table and the one from a paused collection.
+
+    The table of a paused collection depends on the exact pause cycles, which
+    the specification leaves open, so no job measures on it. An even number of
+    requests in one job must give one exchange, so the idle request after it
+    brings the exact table back.
+    """
+    rng = s.rng
+    s.tready(at, "rand", int(rng.integers(64, 225)))
+    cal_swap_at(s, at)
+    s.read(at + 10, tm.REG_STATUS, STATUS_JOB_CAL)
+    job = s.job(at + 20)
+    at = job["last"] + 150
+    job = s.job(at, reps=int(rng.integers(4, 7)))
+    count = int(rng.choice((2, 4)))
+    times = s.spread(job["first"], job["busy"], count + 1)
+    read = times.pop(int(rng.integers(1, count + 1)))
+    for time in sorted(times + [read]):
+        if time == read:
+            s.read(time, tm.REG_STATUS, STATUS_JOB_CAL)
+        else:
+            cal_swap_at(s, time)
+    at = job["last"] + 150
+    s.read(at, tm.REG_STATUS, STATUS_JOB_CAL)
+    cal_swap_at(s, at + 10)
+    job = s.job(at + 20)
+    s.tready(job["last"] + 150, 1)
+    return job["last"] + QUIET_CYCLES
+
+
+def case_cal_random(b, seed, first_reset):
+    b.seed = seed
+    s = Stress(b)
+    rng = b.rng
+    hits = 1 << b.build[1]
+    s.tready(20, 1)
+    s.write(30, tm.REG_IRQ_EN, 0x21)
+    b.intended.append("CAL_START inside a histogram clear")
+
+    # First collection and a reset at a random point of it or of its pass
+    first_control = CTRL_CONTINUOUS | CTRL_REPORT if first_reset == "ps" else int(rng.integers(0, 4))
+    s.write(100, tm.REG_CTRL, first_control)
+    end = s.write(150, tm.REG_CMD, tm.CMD_CAL_START) + 1 + hits
+    if first_reset == "main":
+        # With records, TREADY is held low so that the reset finds no record
+        # half sent.
+        report = first_control & CTRL_REPORT
+        if report:
+            s.tready(500, 0)
+        reset = int(rng.integers(1000, end + (700 if report else 250)))
+        if reset > 2500:
+            s.write(int(rng.integers(2000, min(reset, end) - 400)), tm.REG_CMD, tm.CMD_CAL_START)
+        length = int(rng.integers(1, 31))
+        s.reset(reset, "main", length)
+        s.after_main(reset, length, ("irq", "stage"))
+
+        # A second reset inside the histogram clear that follows the first
+        reset = s.cursor + int(rng.integers(0, 100))
+        length = int(rng.integers(1, 31))
+        s.reset(reset, "main", length)
+        ready = reset + length + tm.PREADY_AFTER_RELEASE
+        s.write(int(rng.integers(reset, ready)), tm.REG_CTRL, CTRL_REPORT)
+        s.trigger(ready + 1)
+        s.write(ready + 1, tm.REG_CMD, tm.CMD_CAL_START)
+        s.tready(s.cursor, 1)
+        s.read(ready + 20, tm.REG_MISSED_TRIG)
+        s.read(ready + 22, tm.REG_ERR_INFO)
+        end = reset + length + 2 + tm.CAL_CLEAR_CYCLES + hits
+    else:
+        s.write(int(rng.integers(2000, end - 2000)), tm.REG_CMD, tm.CMD_CAL_START)
+
+    # The exact collection: a phase-shifted reset in it or in its pass, and a
+    # job that starts in the pass
+    in_pass = rng.random() < 0.5
+    if not in_pass:
+        reset, length = s.ps_reset(end - hits + 500, end - 500, longest=40)
+        s.after_ps(reset, length, RESET_REGISTERS + (tm.REG_STATUS,), ("irq", "stage"))
+    job = cal_pass_job(s, end)
+    if in_pass:
+        reset, length = s.ps_reset(s.cursor + 2, end + 400, longest=40, trigger_after=job["leave"] + 9)
+        s.after_ps(reset, length, RESET_REGISTERS, ("irq", "stage"))
+    cal_pass_requests(s, end, job, start_next=int(first_reset == "main"))
+    at = job["last"] + 200
+    s.read(at, tm.REG_STATUS, STATUS_JOB_CAL)
+
+    # The next collection, started by continuous calibration or during the
+    # job above, is paused by jobs on the calibrated table. Its pass runs with
+    # records or without.
+    background = CTRL_CONTINUOUS if first_reset == "ps" else 0
+    at = cal_paused_jobs(s, at + 10, background | int(rng.choice((0, CTRL_REPORT))))
+    at += hits + PASS_BOUND + 200
+    s.read(at, tm.REG_STATUS, STATUS_JOB_CAL)
+    at = cal_ping_pong(s, at + 10)
+
+    if first_reset == "ps":
+        # The next collection started after the exchange and is paused by the
+        # jobs above. A main reset goes at a random point of it or of its pass.
+        control = CTRL_CONTINUOUS | int(rng.choice((0, CTRL_REPORT)))
+        s.write(at, tm.REG_CTRL, control)
+        at += 100
+        latest = at + hits + 2 * PASS_BOUND
+        report = control & CTRL_REPORT
+        reset = int(rng.integers(at + 100, latest + (700 if report else 250)))
+        running = at + 600 < reset < at + hits - 6000 and rng.random() < 0.5
+        if report or running:
+            s.tready(at, 0)
+        if running:
+            # A job runs at the reset, with its records held back
+            s.job(reset - int(rng.integers(150, 400)), limit=reset)
+        length = int(rng.integers(1, 31))
+        s.reset(reset, "main", length)
+        ready = s.after_main(reset, length, MAIN_WRITES)
+        s.tready(s.cursor, 1)
+
+        # A job on the linear table holds the lines while a CAL_START lands in
+        # the histogram clear, so the collection starts after both
+        job = s.job(ready + 10)
+        s.write(s.cursor, tm.REG_CTRL, int(rng.choice((0, CTRL_REPORT))))
+        s.write(s.cursor, tm.REG_CMD, tm.CMD_CAL_START)
+        end = job["last"] + 20 + hits
+        cal_swap_at(s, int(rng.integers(job["last"] + 1000, end - 1000)))
+        at = end + PASS_BOUND + 100
+        s.read(at, tm.REG_CAL_HITS)
+        s.read(at + 2, tm.REG_STATUS, STATUS_JOB_CAL)
+        at = s.plain(at + 10, reads=False)
+        cal_swap_at(s, at)
+        at = s.plain(at + 10)
+    else:
+        # An undisturbed collection with records and a phase-shifted reset at
+        # a random point of it or of its pass. The request in the pass must be
+        # ignored although the standby table is calibrated, or the request
+        # after the exchange would bring back the paused table.
+        s.write(at, tm.REG_CTRL, CTRL_REPORT)
+        end = s.write(at + 2, tm.REG_CMD, tm.CMD_CAL_START) + 1 + hits
+        if rng.random() < 0.5:
+            reset, length = s.ps_reset(end - hits + 500, end - 500, longest=40)
+            s.after_ps(reset, length, RESET_REGISTERS + (tm.REG_STATUS,), ("irq", "stage"))
+            cal_swap_at(s, int(rng.integers(end + 100, end + 700)))
+        else:
+            cal_swap_at(s, int(rng.integers(end + 100, end + 300)))
+            reset, length = s.ps_reset(s.cursor + 2, end + 600, longest=40)
+            s.after_ps(reset, length, RESET_REGISTERS, ("irq", "stage"))
+        at = end + PASS_BOUND + 100
+        s.read(at, tm.REG_CAL_HITS)
+        s.read(at + 2, tm.REG_STATUS, STATUS_JOB_CAL)
+        cal_swap_at(s, at + 10)
+        at = s.plain(at + 20)
+
+        # A stop clears the histograms and CAL_HITS. A stop and a start
+        # together inside that clear restart after it, and a stop in the pass
+        # has no effect.
+        s.write(at, tm.REG_CMD, tm.CMD_CAL_STOP)
+        s.read(at + 10, tm.REG_CAL_HITS)
+        s.read(at + 12, tm.REG_STATUS, STATUS_JOB_CAL)
+        start = s.write(at + 20, tm.REG_CMD, tm.CMD_CAL_START | tm.CMD_CAL_STOP)
+        end = start + 1 + tm.CAL_CLEAR_CYCLES + hits
+        s.write(int(rng.integers(end + 100, end + 600)), tm.REG_CMD, tm.CMD_CAL_STOP)
+        at = end + PASS_BOUND + 100
+        s.read(at, tm.REG_CAL_HITS)
+        s.read(at + 2, tm.REG_STATUS, STATUS_JOB_CAL)
+        at = s.plain(at + 10)
+    s.read(at, tm.REG_MISSED_TRIG)
+    s.read(at + 2, tm.REG_ERR_FLAGS)
+    s.read(at + 4, tm.REG_IRQ_STATUS)
+    b.end = at + 100
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -1221,6 +1886,13 @@ def case_list(profiles):
         ("guard_retry_abort_discard", "abort in the discard cycle of a retry", case_guard_retry_abort_discard),
         ("guard_retry_expiry_g1", "expiry in the discard cycle of a retry, stop captured in it",
          case_guard_retry_expiry_g1),
+        ("reset_random_1", "random resets of either domain under traffic", lambda b: case_reset_random(b, 201)),
+        ("reset_random_2", "random resets of either domain under traffic", lambda b: case_reset_random(b, 202)),
+        ("reset_random_3", "random resets of either domain under traffic", lambda b: case_reset_random(b, 203)),
+        ("cal_random_1", "random swaps, phase-shifted reset in a calibration, main reset in a later one",
+         lambda b: case_cal_random(b, 211, "ps")),
+        ("cal_random_2", "random swaps, main reset in a calibration, phase-shifted reset in a later one",
+         lambda b: case_cal_random(b, 212, "main")),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

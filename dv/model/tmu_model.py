@@ -80,6 +80,9 @@ PREADY_AFTER_RELEASE = 3
 CAL_CLEAR_CYCLES = 128
 CAL_PASS_CYCLES = 300
 CAL_REPORT_CYCLES = 3 * 260 + 20
+CAL_REPORT_BEATS = 3 * 257
+CAL_PASS_LIMIT = 1000
+CAL_EDGE_MARGIN = 50
 PS_WINDOW_BEFORE = 4
 PS_WINDOW_AFTER = 8
 PS_SYNC_TO_MAIN = 3
@@ -232,6 +235,12 @@ class Model:
         self.active = Table("linear")
         self.standby = Table("linear")
         self.cal = Calibration()
+        self.finished = None
+        self.hits_held = 0
+        self.clear_until = release + 2 + CAL_CLEAR_CYCLES
+        self.last_done = None
+        self.last_report = False
+        self.pass_limit = None
         self.swap_request = False
         self.held_from = 0
         self.held_until = -1
@@ -322,7 +331,7 @@ class Model:
             target = self.events[self.event_index][0]
         if self.in_reset(following) or self.abort_at is not None:
             return following
-        if self.swap_request or (self.cal.state == "finished"):
+        if self.swap_request or self.finished is not None:
             return following
         if self.queue and (self.job is None or self.job.phase == "done"):
             return max(following, min(target, self.job_free, self.queue[0].pushed + PUSH_TO_LEAVE))
@@ -434,7 +443,7 @@ class Model:
         if address == REG_MISSED_TRIG:
             return self.missed
         if address == REG_CAL_HITS:
-            return self.cal.hits if self.cal.state == "collect" else 0
+            return self.cal.hits if self.cal.state == "collect" else self.hits_held
         if address == REG_JOBS_DONE:
             return self.jobs_done & 0xFFFFFFFF
         return self.regs[address]
@@ -449,7 +458,7 @@ class Model:
         value |= int(collecting) << 7
         value |= int(collecting and self.held_from <= cycle < self.held_until) << 8
         value |= int(self.cal.state == "pass") << 9
-        value |= int(self.swap_request or self.cal.state == "finished") << 10
+        value |= int(self.swap_request or self.finished is not None) << 10
         value |= int(self.active.kind == "cal") << 11
         return value
 
@@ -494,18 +503,14 @@ class Model:
             self.queue = []
         if pushed is not None:
             self.queue.append(pushed)
+        # A stop written with a start clears first, so the new collection
+        # begins after the clear.
+        if bits & CMD_CAL_STOP:
+            self.cal_stop(cycle)
         if bits & CMD_CAL_START:
             self.cal_start(cycle)
-        if bits & CMD_CAL_STOP:
-            self.cal = Calibration()
         if bits & CMD_CAL_SWAP:
-            # Only a standby table written by a pass since the last main reset
-            # can be exchanged, and a pending exchange is not doubled.
-            pending = self.swap_request or self.cal.state == "finished"
-            if self.cal.state == "pass":
-                self.warn(cycle, "CAL_SWAP while a pass writes the standby table")
-            if not pending and self.standby.kind == "cal":
-                self.swap_request = True
+            self.cal_swap(cycle)
 
     def staged_job(self, cycle):
         """The staged descriptor as a job, or None when the push is refused."""
@@ -545,11 +550,47 @@ class Model:
     # Calibration
     # ------------------------------------------------------------------------
     def cal_start(self, cycle):
-        begin = max(cycle + 1, self.release + 2 + CAL_CLEAR_CYCLES)
+        if self.cal.state in ("collect", "pass"):
+            return
+        begin = max(cycle + 1, self.clear_until)
         self.cal = Calibration(state="collect", hits=0, last=begin,
                                exact=self.macro.window == 0 and self.macro.osc_is_periodic(self.hits_log2))
         if begin - cycle > 1:
-            self.warn(cycle, "CAL_START inside the histogram clear after reset")
+            self.warn(cycle, "CAL_START inside a histogram clear")
+
+    def cal_stop(self, cycle):
+        if self.cal.state == "pass":
+            return
+        self.cal = Calibration()
+        self.hits_held = 0
+        self.clear_until = cycle + 1 + CAL_CLEAR_CYCLES
+
+    def cal_swap(self, cycle):
+        # Only a standby table written by a pass since the last main reset
+        # can be exchanged, a pending exchange is not doubled, and a request
+        # during a pass is ignored.
+        if self.cal_edge_near(cycle):
+            self.warn(cycle, "CAL_SWAP close to the end of a collection or of its pass")
+        if self.cal.state == "pass":
+            return
+        if self.swap_request or self.finished is not None:
+            return
+        if self.standby.kind == "cal":
+            self.swap_request = True
+
+    def cal_edge_near(self, cycle):
+        """True when the last hit or the end of a pass may lie on either side of `cycle`."""
+        cal = self.cal
+        if cal.state == "collect" and cycle >= cal.last and not self.held_from <= cycle < self.held_until:
+            if cal.last + (1 << self.hits_log2) - cal.hits - cycle <= CAL_EDGE_MARGIN:
+                return True
+        done = self.last_done
+        if done is None or not done - CAL_EDGE_MARGIN <= cycle <= self.pass_limit + NEAR:
+            return False
+        # A pass with records lasts at least as long as their beats
+        if self.last_report and done + CAL_EDGE_MARGIN <= cycle <= done + CAL_REPORT_BEATS - CAL_EDGE_MARGIN:
+            return False
+        return True
 
     def cal_update(self, cycle):
         cal = self.cal
@@ -567,15 +608,23 @@ class Model:
             if cal.hits >= total:
                 cal.done_at = cycle - (cal.hits - total)
                 cal.hits = total
+                self.hits_held = total
                 self.cal_pass(cycle)
         if cal.state == "pass" and cycle >= cal.finish_at:
-            cal.state = "finished"
+            self.finished = cal.table
+            self.cal = Calibration()
             self.irq_status |= IRQ_CAL_DONE
 
     def cal_pass(self, cycle):
         cal = self.cal
         cal.state = "pass"
         report = self.regs[REG_CTRL] >> 1 & 1
+        # An undisturbed calibration finishes within 2^H + 1,000 clocks of
+        # CAL_START, so its pass within 1,000 clocks of the last hit. The
+        # model takes the same bound for a collection that a job delayed.
+        self.last_done = cal.done_at
+        self.last_report = bool(report)
+        self.pass_limit = cal.done_at + CAL_PASS_LIMIT
         centers = []
         for line in range(NUM_LINES):
             hits = self.macro.cal_histogram(line, self.hits_log2) if cal.exact else None
@@ -598,11 +647,11 @@ class Model:
         job = self.job
         if job is not None and job.phase != "done":
             return
-        if self.cal.state == "finished":
+        if self.finished is not None:
             self.standby = self.active
-            self.active = self.cal.table
+            self.active = self.finished
+            self.finished = None
             self.swap_request = False
-            self.cal = Calibration()
             if self.regs[REG_CTRL] & 1:
                 self.cal_start(cycle)
         elif self.swap_request:
@@ -617,11 +666,13 @@ class Model:
             return
         if self.job is not None and self.job.phase != "done":
             return
-        if self.swap_request or self.cal.state == "finished":
+        if self.swap_request or self.finished is not None:
             return
         job = self.queue[0]
         if cycle < job.pushed + PUSH_TO_LEAVE:
             return
+        if self.cal_edge_near(cycle):
+            self.warn(cycle, "job leaves close to the end of a collection or of its pass")
         self.queue.pop(0)
         self.job = job
         job.leave = cycle
