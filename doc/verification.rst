@@ -119,8 +119,10 @@ that does not fit 48 bits is reported as zero, and in modes 5 and 6 the high
 time and the period keep their values when the ratio is out of range.
 
 Each table is marked as linear or as written by a pass. CAL_SWAP is ignored
-when the standby table is linear or an exchange is already pending, as
-section 7.3 of the specification requires.
+when the standby table is linear, an exchange is already pending or a pass
+is in progress, as section 7.3 of the specification requires. The pass
+length is left to the design, so the model warns when a job leaves the queue
+or a CAL_SWAP arrives close to the end of a collection or of its pass.
 
 2.3 Timing Choices
 ------------------
@@ -643,6 +645,28 @@ sections and design-review findings that they show.
        push, combined CMD writes, and stream stalls that hold repetitions
        for an assembler slot
      - 5, 6, 7.2, 9, 12
+   * - ``reset_random_1``, ``reset_random_2``, ``reset_random_3``
+     - mixed jobs with records and random TREADY, twelve or more resets of
+       either domain at random cycles and lengths (records held on the stream
+       with TREADY raised in reset, a job's arm, queued jobs, a trigger wait,
+       one or several measurements, twice in a row), a trigger in a main
+       reset, an access and a trigger in the first cycle after each reset, and
+       a job after each reset
+     - 2.2, 5, 6.2, 12
+   * - ``cal_random_1``
+     - phase-shifted reset in a calibration or its pass, a job started in the
+       pass keeps the linear table, requests in the pass and while the
+       exchange is pending, continuous recalibration paused by jobs, exchanges
+       with a table from a paused collection (two or four requests in one
+       job), main reset in a later collection or pass, CAL_START in the clear
+       while a job holds the lines
+     - 2.2, 7.3, 12
+   * - ``cal_random_2``
+     - two main resets in a calibration and in the following clear, CAL_START
+       in the clear, phase-shifted reset in the next calibration, CAL_START
+       while an exchange is pending, a request in a pass with a calibrated
+       standby table, CAL_STOP alone, with CAL_START and in a pass
+     - 2.2, 7.3, 12
 
 5.2 Full-Size Runs
 ------------------
