@@ -667,6 +667,16 @@ sections and design-review findings that they show.
        while an exchange is pending, a request in a pass with a calibrated
        standby table, CAL_STOP alone, with CAL_START and in a pass
      - 2.2, 7.3, 12
+   * - ``random_window_1``, ``random_window_2``, ``random_window_3``
+     - calibration of 2^16 hits, then about 300 random measurements each on
+       the calibrated table over about 110,000 clocks, with capture windows
+       of 40, 30 and 20 ps and level-path offsets of +280, -300 and -120 ps,
+       all modes, polarities and ordinals 1 to 3, edges within 8 ps of main
+       and phase-shifted clock edges, of both synchronizer samples and of the
+       slip bounds, intervals from negative through zero to 2^COARSE_W + 1
+       clocks, bubbles from the window, missing edges, random TREADY and
+       measurement records on every job
+     - 4.1, 4.2, 6.3, 7.3, 8, 9.1
 
 5.2 Full-Size Runs
 ------------------

@@ -2740,6 +2740,157 @@ def case_cal_random(b, seed, first_reset):
     b.end = at + 100
 
 
+# ----------------------------------------------------------------------------
+# Random measurements with a capture window and a level offset
+# ----------------------------------------------------------------------------
+# Every record is predicted from the resolutions that the testbench logs, but
+# the reads in the case are predicted before any run. Reads therefore leave
+# out what a resolution can change: the range and code bits of ERR_FLAGS, the
+# MEAS_ERR interrupt and ERR_INFO. Retries, aborts, expiries at a capture and
+# mid-job reads are left to the random job mixes, because a resolution near a
+# guard bound moves them by a cycle.
+WINDOW_SKEW = (200, 8_000)
+WINDOW_ANCHOR_RATE = 0.55
+WINDOW_LIMIT_RATE = 0.07
+WINDOW_IRQ_EN = 0x21
+WINDOW_STATUS_MASK = 0xFFF
+WINDOW_FLAGS_MASK = 0xFFF & ~(1 << 3 | 1 << 5)
+
+
+class WindowMix(JobMix):
+    def __init__(self, b):
+        super().__init__(b)
+        offset = b.offset / T
+
+        # Main and phase-shifted clock edges, both synchronizer samples and
+        # the two slip bounds of the arbiter (fine times T/2 and 7T/8)
+        self.anchors = (0.0, 0.25, -offset % 1.0, (0.25 - offset) % 1.0, 0.5, 0.125)
+        self.measurements = 0
+
+    def phase(self):
+        if self.chance(WINDOW_ANCHOR_RATE):
+            anchor = self.pick(self.anchors)
+            skew = self.uniform(*WINDOW_SKEW) * (1 if self.chance(0.5) else -1)
+            return (anchor + skew / T) % 1.0
+        return self.uniform(0.0, 1.0)
+
+    def draw_interval(self, job, quiet):
+        if not self.chance(WINDOW_LIMIT_RATE):
+            return super().draw_interval(job, quiet)
+
+        # Between 2^COARSE_W - 2 and 2^COARSE_W + 1 clocks, so N lands on
+        # either side of the range limit
+        job.flagged = True
+        start = self.at_phase(quiet + 1.0, self.phase())
+        span = (1 << self.b.build[0]) + self.pick([-1, 0])
+        return start, self.at_phase(start + span - 1, self.phase())
+
+    def plan_run(self, job, arm, wait=0, guard_rate=0.0, trigger_ok=False):
+        count = self.integer(1, 4) if self.chance(0.6) else self.integer(5, 9)
+        missing = self.draw_missing(job) if self.chance(0.5) else None
+        reps = self.lay_out(job, arm, count, missing, guard_rate=0.0)
+        job.timeout = self.timeout_for(job, reps, wait, short=self.chance(0.5))
+        job.reps = len(reps) + self.integer(0, 2) if reps[-1].missing is not None else len(reps)
+        job.plan = reps
+        job.events = []
+        if reps[-1].missing is not None:
+            job.end = reps[-1].arm + job.timeout
+            job.cut = job.end
+        else:
+            job.end = reps[-1].end
+        self.measurements += sum(rep.missing is None for rep in reps)
+
+    def new_measuring_job(self, polarity, trig=0):
+        job = self.new_job(polarity, trig)
+        job.report = 1
+        return job
+
+    def masked_read(self, at, address, mask):
+        return self.apb(at, "read", address, mask)
+
+    def segment_window(self):
+        polarity = {}
+        job = self.new_measuring_job(polarity)
+        at = self.segment_start(polarity)
+        random_ready = self.chance(0.7)
+        if random_ready:
+            self.exact(at, "tready", "rand", self.integer(96, 200))
+        arm = at + MIX_PUSH + tm.PUSH_TO_LEAVE + tm.SETTLE_CYCLES + 1
+        self.plan_run(job, arm)
+        if self.push(at, job) != at + MIX_PUSH:
+            raise ValueError("window mix: push of a plain job delayed")
+        self.emit_run(job)
+        self.now = job.end + MIX_CLEAN
+        if random_ready:
+            # The next job may leave only when a statistics bank is free
+            self.exact(max(job.end + 60, self.cursor), "tready", 1)
+            self.now += 100
+
+    def segment_window_trigger(self):
+        polarity = {}
+        job = self.new_measuring_job(polarity, trig=1)
+        at = self.segment_start(polarity)
+        leave = at + MIX_PUSH + tm.PUSH_TO_LEAVE
+        trigger = leave + tm.SETTLE_CYCLES + 1 + self.integer(30, 120)
+        self.plan_run(job, trigger + tm.TRIG_TO_ARM, wait=trigger - leave + 10)
+        self.push(at, job)
+        self.exact(trigger, "trigger")
+        self.emit_run(job)
+        self.now = job.end + MIX_CLEAN
+
+    def window_point(self):
+        self.cursor = max(self.now, self.cursor)
+        if self.chance(0.3):
+            at = self.read(self.cursor, tm.REG_JOBS_DONE) + 1
+            at = self.masked_read(at, tm.REG_STATUS, WINDOW_STATUS_MASK) + 1
+            self.masked_read(at, tm.REG_ERR_FLAGS, WINDOW_FLAGS_MASK)
+            self.exact(self.cursor, "irq")
+        if self.chance(0.1):
+            self.write(self.cursor, tm.REG_ERR_FLAGS, 0xFFF)
+            self.write(self.cursor, tm.REG_ERR_INFO, 0)
+        if self.chance(0.12):
+            self.write(self.cursor, tm.REG_PERIOD_FS, self.integer(1_000_000, 50_000_000))
+        self.now = max(self.now, self.cursor + 10)
+
+
+def case_random_window(b, seed, window, offset, measurements):
+    """Calibration, then random jobs in every mode on the calibrated table."""
+    # The arbiter is exact only while the offset and the window together stay
+    # below T/8, so no case goes past that bound.
+    if abs(offset) + window >= T // 8:
+        raise ValueError(f"{b.name}: offset {offset} fs and window {window} fs reach T/8")
+    b.seed = seed
+    b.window = window
+    b.offset = offset
+    b.options += ["meta-both", "meta-bubble"]
+    # With a positive offset the rise of the last capture can be seen in the
+    # cycle after it, which is the arm cycle of the next repetition. That rise
+    # belongs to the capture and is never counted, whether or not the arm
+    # waits for an assembler slot.
+    b.intended += ["rise close to its arm", "rise close to its guard window"]
+    mix = WindowMix(b)
+    mix.write(20, tm.REG_IRQ_EN, WINDOW_IRQ_EN)
+
+    # Collection of 2^CAL_HITS_LOG2 hits with no job, so the table is exact
+    mix.write(150, tm.REG_CMD, tm.CMD_CAL_START)
+    done = 150 + (1 << b.build[1]) + 1000
+    at = mix.masked_read(done, tm.REG_STATUS, WINDOW_STATUS_MASK) + 1
+    mix.read(at, tm.REG_CAL_HITS)
+    mix.now = mix.cursor + 20
+
+    while mix.measurements < measurements:
+        if mix.chance(0.2):
+            mix.segment_window_trigger()
+        else:
+            mix.segment_window()
+        mix.window_point()
+    at = mix.read(mix.cursor + 10, tm.REG_JOBS_DONE) + 1
+    at = mix.masked_read(at, tm.REG_STATUS, WINDOW_STATUS_MASK) + 1
+    mix.masked_read(at, tm.REG_ERR_FLAGS, WINDOW_FLAGS_MASK)
+    mix.exact(mix.cursor, "irq")
+    b.end = mix.cursor + 300
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -2830,6 +2981,12 @@ def case_list(profiles):
          lambda b: case_cal_random(b, 211, "ps")),
         ("cal_random_2", "random swaps, main reset in a calibration, phase-shifted reset in a later one",
          lambda b: case_cal_random(b, 212, "main")),
+        ("random_window_1", "random jobs on the calibrated table, 40 ps window, offset +280 ps",
+         lambda b: case_random_window(b, 221, 40_000, 280_000, 300)),
+        ("random_window_2", "random jobs on the calibrated table, 30 ps window, offset -300 ps",
+         lambda b: case_random_window(b, 222, 30_000, -300_000, 300)),
+        ("random_window_3", "random jobs on the calibrated table, 20 ps window, offset -120 ps",
+         lambda b: case_random_window(b, 223, 20_000, -120_000, 300)),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

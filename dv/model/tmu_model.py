@@ -557,8 +557,10 @@ class Model:
         if self.cal.state in ("collect", "pass"):
             return
         begin = max(cycle + 1, self.clear_until)
+        # Oscillator words have no capture window, so the histogram does not
+        # depend on the window setting of the case.
         self.cal = Calibration(state="collect", hits=0, last=begin,
-                               exact=self.macro.window == 0 and self.macro.osc_is_periodic(self.hits_log2))
+                               exact=self.macro.osc_is_periodic(self.hits_log2))
         if begin - cycle > 1:
             self.warn(cycle, "CAL_START inside a histogram clear")
 
@@ -908,7 +910,12 @@ class Model:
                 if cycle >= state.count_start and self.rise_seen(line, cycle):
                     if cycle - state.count_start < NEAR:
                         self.warn(cycle, f"line {line} rise close to its arm")
-                    if cycle - 1 not in self.capture_seen.get(source, ()):
+                    # Only a line armed in this cycle leaves out the rise of
+                    # a capture seen in the cycle before. A line armed earlier
+                    # counts it, although its own synchronizer may show the
+                    # rise one cycle after that of the capturing line.
+                    fresh = cycle == state.count_start
+                    if not fresh or cycle - 1 not in self.capture_seen.get(source, ()):
                         state.counted += 1
                 return
             state.state = "wait"
