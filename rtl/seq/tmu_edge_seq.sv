@@ -165,6 +165,8 @@ module tmu_edge_seq
   logic [NUM_LINES-1:0] window_open;
   logic                 cal_open;
   logic                 line_kill;
+  logic [NUM_LINES-1:0] slot_rise_mask;
+  logic [NUM_LINES-1:0] arm_rise_mask;
   logic [NUM_LINES-1:0] rise_mask;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
@@ -262,6 +264,31 @@ module tmu_edge_seq
                                     || (together && retry_pend_q)
                                     || (!together && capture[0] && !guard_q));
   assign line_arm[2] = !end_now && ratio && capture[1] && !guard_q;
+
+  // A rise seen in the cycle after a capture belongs to that capture. A line
+  // armed directly in that cycle on the capturing line's source skips it,
+  // because its own synchronizer can show that rise a cycle later.
+  logic [NUM_LINES-1:0] capture_q;
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_arm_mask
+    logic [NUM_LINES-1:0] shared;
+
+    for (genvar other = 0; other < NUM_LINES; other++) begin : g_shared
+      assign shared[other] = (sel_q[other] == sel_q[line]) && (invert_q[other] == invert_q[line]);
+    end
+
+    assign arm_rise_mask[line] = line_arm[line] && !chained[line] && |(capture_q & shared);
+  end
+
+  assign rise_mask = slot_rise_mask | arm_rise_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= '0;
+    end else begin
+      capture_q <= capture;
+    end
+  end
 
   assign line_permit[0] = 1'b1;
   // In the arm cycle the current slot is still the previous repetition's,
@@ -523,7 +550,7 @@ module tmu_edge_seq
     .pair_ps_i      (pair_ps_i),
     .pair_ok_i      (pair_ok_i),
     .captured_o     (captured_cur),
-    .rise_mask_o    (rise_mask),
+    .rise_mask_o    (slot_rise_mask),
     .idle_o         (slots_idle),
     .meas_valid_o   (meas_valid_o),
     .meas_o         (meas_o)
