@@ -263,7 +263,8 @@ retry rule that fixes the first case changed the architecture, so it was
 reviewed on its own from the requirements and the specification alone. Those
 cases are in section 6. Cases 6 and 7 come from a later reading
 of every RTL file against the specification, which looked for hangs and data
-corruption and found no hang.
+corruption and found no hang. Case 8 was found by the random capture-window
+cases.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -340,6 +341,17 @@ corruption and found no hang.
        reference model also ignores it and keeps CAL_HITS at 2^CAL_HITS_LOG2
        after a collection, as the specification states.
      - ``test-cal`` (swap request between the last hit and the pass)
+   * - 8
+     - Frequency job, start ordinal 2, level path 280 ps later than tap 0.
+       The rise of a line 2 capture is seen in the cycle after the capture,
+       which is the arm cycle of the next repetition, and line 0 counted it as
+       its first ordinal edge. The period came out as 32 T instead of 20 T
+       with no error flag.
+     - serious
+     - A line armed directly skips a rise in its arm cycle when a line on the
+       same source captured in the cycle before, as the specification
+       (section 6.3) states.
+     - ``random_window_1``, ``test-edge-seq``, ``formal-edge-seq``
 
 6. Cases of the Retry Review
 ============================
