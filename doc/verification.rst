@@ -677,6 +677,11 @@ sections and design-review findings that they show.
        clocks, bubbles from the window, missing edges, random TREADY and
        measurement records on every job
      - 4.1, 4.2, 6.3, 7.3, 8, 9.1
+   * - ``arm_rise_after_capture``
+     - frequency, duty cycle and period jobs with start ordinal 2 and a
+       level-path offset of +280 ps, where the rise of the last capture of
+       each repetition is seen in the arm cycle of the next and is skipped
+     - 4.2, 6.3
 
 5.2 Full-Size Runs
 ------------------

@@ -2891,6 +2891,28 @@ def case_random_window(b, seed, window, offset, measurements):
     b.end = mix.cursor + 300
 
 
+def case_arm_rise_after_capture(b):
+    b.seed = 231
+    b.offset = 280_000
+    # Every rise lies 140 ps before a clock edge and the synchronizers sample
+    # 280 ps ahead of tap 0, so a rise is seen one cycle after its capture.
+    # That is the arm cycle of the next repetition, and line 0 must skip it.
+    b.intended.append("line 0 rise close to its arm")
+    periods = (20, 24, 28, 32)
+    jobs = [(6, (5, 1, 0, 2), (0, 0, 0, 1), 0xE1),
+            (5, (5, 0, 0, 2), (0, 0, 0, 1), 0xE2),
+            (4, (2, 1, 0, 2), (2, 1, 0, 1), 0xE3)]
+    push = 30
+    for mode, start, stop, tag in jobs:
+        b.push(push, mode=mode, start=start, stop=stop, reps=3, tag=tag)
+        cycle = push + 70
+        for index in range(12):
+            b.pulse(channel(start), fs(cycle) - 140_000, fs(10.0))
+            cycle += periods[index % len(periods)]
+        push = cycle + 100
+    b.end = push + 200
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -2987,6 +3009,8 @@ def case_list(profiles):
          lambda b: case_random_window(b, 222, 30_000, -300_000, 300)),
         ("random_window_3", "random jobs on the calibrated table, 20 ps window, offset -120 ps",
          lambda b: case_random_window(b, 223, 20_000, -120_000, 300)),
+        ("arm_rise_after_capture", "rise of the last capture seen in the next arm cycle, offset +280 ps",
+         case_arm_rise_after_capture),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
