@@ -351,7 +351,8 @@ cases.
      - A line armed directly skips a rise in its arm cycle when a line on the
        same source captured in the cycle before, as the specification
        (section 6.3) states.
-     - ``random_window_1`` (three jobs failed before the fix)
+     - ``random_window_1`` (three jobs failed before the fix),
+       ``arm_rise_after_capture`` (fails on the design before the fix)
 
 6. Cases of the Retry Review
 ============================
