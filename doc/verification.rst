@@ -1073,11 +1073,8 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 9.3 Results
 -----------
 
-The results in the following table were taken on the netlist of 116,869 cells
-and nine macros that ``make synth`` wrote from this tree, except for
-``gate-sim``. Its last complete run was on the netlist of 116,245 cells from
-the tree before ``tlast_o`` was gated by ``tvalid_o``, and it has not been run
-to the end on the current netlist.
+The results in the following table were taken on the netlist of 117,510 cells
+and nine macros that ``make synth`` wrote from this tree.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1090,9 +1087,10 @@ to the end on the current netlist.
      - under 1 s
    * - ``gate-sim``
      - pass, 21 records (829 beats) and both APB reads as predicted by the
-       model over 8,390,958 clocks (netlist of 116,245 cells)
-     - 14 min to build, 38 min to simulate (about 3,700 clocks a second)
+       model over 8,390,958 clocks
+     - 42 min to build and 32 min to simulate (about 4,400 clocks a second),
+       beside two layouts
    * - ``gate-reset``
      - pass, all 26 control output bits known in the 257 cycles from the
        release
-     - 54 s, Icarus build included
+     - about 1 min, Icarus build included

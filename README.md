@@ -84,7 +84,7 @@ scripts), with Python 3 and NumPy.
 | `make mutants` | deliberate one-line faults, each run against its test |
 | `make coverage` | line, branch and cover-point coverage of every test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
 | `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
 | `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
 | `make gate` | `gate-sim` and `gate-reset` |
@@ -94,9 +94,10 @@ scripts), with Python 3 and NumPy.
 
 ## Measured results
 
-Every figure below was measured on this tree by the make target named beside
-it. The target runs use the shipped sizes (24-bit coarse counters, 2^23 hits)
-and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
+Every figure below was measured by the make target named beside it, on the
+RTL of this tree unless the row says otherwise. The target runs use the
+shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
+`dv/tests/cases/tap_profile.txt`.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -107,48 +108,59 @@ and the tap profile fixed in `dv/tests/cases/tap_profile.txt`.
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
 | two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
-| cells after synthesis | | 116,245 and 9 macros, 19,380 um^2 | `make synth` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +145 ps and +161 ps | `make synth` |
-| line and branch coverage | 90% | 99.8% of lines, 99.5% of branches | `make coverage` |
+| cells after synthesis | | 117,510 and 9 macros, 19,474 um^2 | `make synth` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
+| line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
-| calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records) on the netlist before `tlast_o` was gated by `tvalid_o` | `make gate-sim` |
+| calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
 | control outputs known after a reset from X | 26 of 26 bits | 26 of 26 bits | `make gate-reset` |
 
 The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
 
-The whole block (about 116,000 cells) is too large for the stock flow in one
+The whole block (about 117,500 cells) is too large for the stock flow in one
 piece, so `make pnr` lays out every unit of `tmu_top` on its own at full size,
 from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on `clk_i` and on the
-quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners, and
-`scripts/pnr_report.py` fails a run on any negative slack, router DRC
-violation, unrouted net, or missing or unreadable report. The two
-reset synchronizers of `tmu_top` get no run of their own, because they are
-the same two-flop chain as the synchronizers laid out in `tmu_coarse`. The
-following units were laid out by `make pnr-<unit>`, each with every net
-routed and no router DRC violation. The RTL and constraints of each run are
-those of this tree, except that the report group of the level-port paths was
-added to the SDC after the runs of `tmu_cal`, `tmu_stream_out` and
-`tmu_job_queue`, which have no level ports. Slacks are in ps.
+quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners. It runs two
+units at a time and lists the two largest apart, because each takes about
+13 GB in detailed routing. `scripts/pnr_report.py` fails a run on any negative
+slack, router DRC violation or unrouted net, and on a missing report or
+section or a line it cannot read. The two reset synchronizers of `tmu_top` get
+no run of their own, because they are the same two-flop chain as the
+synchronizers laid out in `tmu_coarse`.
 
-| Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `tmu_cal` (nine macros) | 12,814 | +601.1 | +35.3 | +1012.5 | +9.3 | pass |
-| `tmu_therm_decoder` | 4,100 | +1285.9 | +26.7 | +1626.1 | +7.0 | pass |
-| `tmu_coarse` | 4,172 | +5.7 | +15.0 | +105.8 | +6.7 | pass |
-| `tmu_job_queue` | 4,760 | +1046.2 | +31.9 | +1543.1 | +13.7 | pass |
-| `tmu_stream_out` | 11,702 | +723.4 | +40.9 | +928.8 | +13.1 | pass |
+The following units were laid out by `make pnr-<unit>` and checked by
+`scripts/pnr_report.py`. Every run has every net routed and no router DRC
+violation. The RTL column says whether the unit's sources in the run are
+those of this tree. The constraints of every run are those of this tree
+apart from comments. Slacks are in ps.
 
-In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain now
-takes a main-domain data flop, and that path has +498 ps of setup slack at WC
-after layout. The hold slack between the two stages of the phase-shifted
-synchronizer is +16.7 ps at BC.
+| Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `tmu_stats` | this tree | 38,967 | +953.9 | +40.0 | +1468.2 | +8.8 | pass |
+| `tmu_assembler` | before its last one-line change | 37,620 | +956.6 | +14.5 | +1026.6 | +4.6 | pass |
+| `tmu_cal` (nine macros) | this tree | 12,550 | +658.8 | +34.1 | +1038.1 | +3.9 | pass |
+| `tmu_edge_seq` | this tree | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
+| `tmu_stream_out` | this tree | 11,896 | +716.6 | +37.1 | +921.4 | +11.2 | pass |
+| `tmu_job_queue` | this tree | 4,760 | +1046.2 | +31.9 | +1543.1 | +13.7 | pass |
+| `tmu_coarse` | this tree | 4,172 | +5.7 | +15.0 | +105.8 | +6.7 | pass |
+| `tmu_therm_decoder` | this tree | 4,100 | +1285.9 | +26.7 | +1626.1 | +7.0 | pass |
+| `tmu_regfile` | this tree | 2,317 | +649.4 | +31.5 | +887.6 | +10.2 | pass |
+
+In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain takes a
+main-domain data flop, and that path has +498 ps of setup slack at WC after
+layout. The hold slack between the two stages of the phase-shifted
+synchronizer is +16.7 ps at BC. The level-port paths of `tmu_coarse` are held
+between 60 ps and 200 ps by the level window of the SDC, and the +5.7 ps WC
+setup slack is on that window.
 
 ## Known issues
 
-- The layouts of `tmu_stats`, `tmu_assembler` (about 35,000 cells each),
-  `tmu_edge_seq` and `tmu_regfile` have not finished, so `make pnr` has not
-  passed as a whole and release 1.0 is not reached.
+- `tmu_assembler` has been laid out only from its RTL before the last change
+  to it, which skips the divider for a duty-cycle or frequency measurement
+  with a range error (one line). That run passed with the figures above. Its
+  layout from this tree has not been run, so `make pnr` has not passed on this
+  tree as a whole and release 1.0 is not reached.
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
   every second period. A frequency measurement at 40 MHz is therefore not
@@ -157,6 +169,21 @@ synchronizer is +16.7 ps at BC.
 - The job-progress proof (`make formal-edge-seq`) is unbounded but at small
   sizes (TIMEOUT up to 15, REPS up to 3). A run at TIMEOUT up to 255 did not
   close.
+- The sequencer holds three repetition slots while the assembler grants four
+  credits, so only the minimum signal times of the specification keep a
+  repetition from being armed into a busy slot. That was found by reading the
+  RTL and is not proved. The assertion `a_arm_free_slot` checks it in every
+  simulation.
+- The random cases leave out stimulus whose outcome the reference model cannot
+  predict: a main reset with TREADY high during a calibration record, a
+  CAL_SWAP close to the end of a pass or random TREADY during a pass with
+  records (the pass length is left to the design), a pass waiting for a
+  pending exchange, and, with a capture window, the register reads that a
+  metastable resolution can change and retries, aborts or expiries at a
+  capture.
+- `test-coarse` asserts the phase-shifted reset 10, 30 and 60 ps before a main
+  clock edge, but does not check that a phase-shifted stamp is in its
+  retiming stage at that instant.
 - The unit tests take 30 to 55 s each, almost all of it Verilator's C++
   compile, above the 30 s aimed at.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
