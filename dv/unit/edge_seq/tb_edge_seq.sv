@@ -270,6 +270,8 @@ module tb_edge_seq;
   int       tokens_out;
   int       missed_count;
   int       osc_run;
+  bit       clear0_q;
+  int       release_q    [$];
 
   typedef struct {
     tmu_meas_t token;
@@ -326,6 +328,8 @@ module tb_edge_seq;
       if (!cal_want) fail("calibration grant without a request");
     end
     if (busy && (line_osc != '0)) fail("oscillator selected during a job");
+    if (clear0_q && !line_clear[0] && busy) release_q.push_back(n);
+    clear0_q = line_clear[0];
   endtask
 
   initial begin
@@ -339,6 +343,7 @@ module tb_edge_seq;
     tokens_out    = 0;
     missed_count  = 0;
     osc_run       = 0;
+    clear0_q      = 1'b1;
     pops          = 0;
     cal_want      = 1'b0;
     swap_pending  = 1'b0;
@@ -395,6 +400,7 @@ module tb_edge_seq;
     bit       guard;
     bit       coarse;
     int       retries;
+    int       rise_late[NUM_LINES];
   } exp_t;
 
   exp_t exp_q[$];
@@ -442,6 +448,7 @@ module tb_edge_seq;
     e.guard       = guard;
     e.coarse      = coarse;
     e.retries     = 0;
+    e.rise_late   = '{0, 0, 0};
     return e;
   endfunction
 
@@ -463,6 +470,7 @@ module tb_edge_seq;
     e.code        = code;
     e.end_edge    = end_edge;
     e.retries     = retries;
+    e.rise_late   = '{0, 0, 0};
     return e;
   endfunction
 
@@ -506,7 +514,8 @@ module tb_edge_seq;
       end
       for (int l = 0; l < NUM_LINES; l++) begin
         if (e.used[l]) begin
-          caps[l] = model_capture(e.te[l]);
+          caps[l]   = model_capture(e.te[l]);
+          caps[l].r = caps[l].r + e.rise_late[l];
           if (caps[l].r < rmin) rmin = caps[l].r;
         end
       end
@@ -1230,8 +1239,12 @@ module tb_edge_seq;
         if (!line_clear[0] && release_again < 0) release_again = cyc;
       end
       if (release_again != p + 10 + k) begin
-        fail($sformatf("retry R+%0d: line 0 released again in p+%0d, expected p+%0d", k,
-                       release_again - p, 10 + k));
+        fail($sformatf(
+             "retry R+%0d: line 0 released again in p+%0d, expected p+%0d",
+             k,
+             release_again - p,
+             10 + k
+             ));
       end
       finish_scenario($sformatf("retry_start_rise_R%0d", k), 400);
     end
@@ -1392,8 +1405,16 @@ module tb_edge_seq;
       pin_t[5].push_back(first + k * period_fs + 44_000_000);
     end
     for (int k = 0; k < REPS; k++) begin
-      exp_q.push_back(meas_exp(k + 1, job, first + MEASURED[k] * period_fs,
-                               first + MEASURED[k] * period_fs + 19_000_000, 0, 0, 0, 1));
+      exp_q.push_back(meas_exp(
+                      k + 1,
+                      job,
+                      first + MEASURED[k] * period_fs,
+                      first + MEASURED[k] * period_fs + 19_000_000,
+                      0,
+                      0,
+                      0,
+                      1
+                      ));
     end
     exp_q.push_back(end_exp(REPS, job, ERR_NONE, 0, 1));
     release_cycle = int'((first + 6 * period_fs) / T_FS) + 3;
@@ -1404,6 +1425,80 @@ module tb_edge_seq;
     end
     credit_hold = 1'b0;
     finish_scenario("retry_during_credit_stall", 600);
+  endtask
+
+  // ==========================================================================
+  // Repetitions faster than the minimum signal times
+  // ==========================================================================
+  // Short pulses in mode 2 with credits returned promptly, so that every slot
+  // is used again as early as the arm rules allow. Repetition k is armed in
+  // a(k) = p+5+spacing*(k-1) and releases line 0 in a(k)+1 and line 1 in
+  // a(k)+2. Its start rise is seen in a(k)+5 and its stop rise in a(k)+6,
+  // each just after its release window, so it completes in a(k)+6 and the
+  // next one is armed in a(k)+7. With late_level each edge comes a cycle
+  // earlier and the synchronizer misses its first high sample, so the rise is
+  // seen in the cycle after the capture. The repetition then completes in
+  // a(k)+5, the earliest that the release windows allow.
+  // The record of repetition k leaves the sequencer no later than the arm of
+  // repetition k+3, which takes over its slot.
+  task automatic sc_fast_reps(input bit late_level);
+    localparam int REPS = 30;
+    localparam int NUM_SLOTS = 3;
+    int  spacing = late_level ? 6 : 7;
+    real start_at = late_level ? 2.95 : 3.4;
+    real start_high = late_level ? 1.55 : 1.5;
+    int  slack;
+    int  slack_min;
+    release_q.delete();
+    job = mk_job(MODE_PROP, 2, 0, 1, 3, 0, 1, REPS, 0, 40, 0, 8'hD8 + late_level);
+    start_job(job, p);
+    for (int k = 0; k < REPS + 1; k++) begin
+      real  arm_at = real'(p + 5 + spacing * k);
+      exp_t e;
+      add_pulse(2, arm_at + start_at, arm_at + start_at + start_high);
+      add_pulse(3, arm_at + start_at + 1.0, arm_at + start_at + 1.0 + start_high);
+      if (late_level) begin
+        force_low_edge[0].push_back(int'(arm_at) + 3);
+        force_low_edge[1].push_back(int'(arm_at) + 4);
+      end
+      if (k < REPS) begin
+        e = meas_exp(k + 1, job, at(arm_at + start_at), at(arm_at + start_at + 1.0), 0, 0, 0, 1);
+        e.rise_late = late_level ? '{1, 1, 0} : '{0, 0, 0};
+        exp_q.push_back(e);
+      end
+    end
+    exp_q.push_back(end_exp(REPS, job, ERR_NONE, 0));
+    while (got_q.size() < REPS && cyc - p < 2000) @(posedge clk);
+    #0.2;
+
+    // Arm cycles and slot reuse
+    if (release_q.size() < REPS) begin
+      fail($sformatf("fast reps: %0d line 0 releases", release_q.size()));
+    end
+    slack_min = 1 << 30;
+    for (int k = 0; k < REPS && k < release_q.size(); k++) begin
+      if (release_q[k] != p + 6 + spacing * k) begin
+        fail($sformatf(
+             "fast reps: rep %0d released line 0 in p+%0d, expected p+%0d",
+             k + 1,
+             release_q[k] - p,
+             6 + spacing * k
+             ));
+      end
+      if (k >= NUM_SLOTS && k - NUM_SLOTS < got_q.size()) begin
+        slack = release_q[k] - 1 - got_q[k-NUM_SLOTS].cycle;
+        if (slack < 0) begin
+          fail(
+            $sformatf(
+            "fast reps: rep %0d armed before the record of rep %0d left", k + 1, k + 1 - NUM_SLOTS
+            ));
+        end
+        if (slack < slack_min) slack_min = slack;
+      end
+    end
+    $display("INFO fast reps every %0d clocks: slot free %0d clocks before its next arm", spacing,
+             slack_min);
+    finish_scenario(late_level ? "fast_reps_6T_late_level" : "fast_reps_7T", 600);
   endtask
 
   // Main reset in the middle of a job, then a job right after it
@@ -1477,6 +1572,8 @@ module tb_edge_seq;
     sc_retry_expiry();
     sc_retry_abort();
     sc_retry_credit_stall();
+    sc_fast_reps(0);
+    sc_fast_reps(1);
     sc_reset();
 
     if (errors == 0) begin
