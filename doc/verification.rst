@@ -879,7 +879,8 @@ in the following table.
      - sequencer, line controllers
      - every mode, ordinals, guard and settling rules, stale stops,
        timeouts, triggers, aborts, credits, minimum times, throughput of one
-       measurement per 18 clocks, with the progress and order checkers bound
+       measurement per 18 clocks, repetitions every 6 and 7 clocks that reuse
+       each slot at the arm limit, with the progress and order checkers bound
    * - ``test-decoder``
      - thermometer decoder
      - random words with bubbles, zero and full words, overrun, window 8 and 9
@@ -927,7 +928,8 @@ property is also written as concurrent SVA that runs in the unit tests.
      - TIMEOUT up to 15, REPS up to 3, 4-bit counters
      - a repetition completes or ends the job within TIMEOUT, a trigger wait
        ends within TIMEOUT, a job ends within its budget, the end token
-       follows within 9 cycles when a slot is held
+       follows within 9 cycles when a slot is held, a repetition is armed
+       only into a free slot
      - unbounded, k-induction
    * - ``formal-edge-seq-order``
      - sequencer

@@ -306,6 +306,8 @@ module tmu_edge_seq_progress
   a_end_token_out :
   assert property (@(posedge clk_i) !rst_ni || !end_emit_q
                                     || (meas_valid_i && meas_i.end_of_job && !busy_i));
+  a_arm_free_slot :
+  assert property (@(posedge clk_i) !rst_ni || !rep_arm_i || !slot_busy_i[alloc_slot_i]);
 
   l_slots :
   assert property (@(posedge clk_i) !rst_ni || lemma_slots);
@@ -379,6 +381,7 @@ module tmu_edge_seq_progress
               clk_i, rst_ni)
   `TMU_ASSERT(a_end_token_out, end_emit_i |=> meas_valid_i && meas_i.end_of_job && !busy_i, clk_i,
               rst_ni)
+  `TMU_ASSERT(a_arm_free_slot, rep_arm_i |-> !slot_busy_i[alloc_slot_i], clk_i, rst_ni)
 
   `TMU_ASSERT(l_slots, lemma_slots, clk_i, rst_ni)
   `TMU_ASSERT(l_job_copy, lemma_job_copy, clk_i, rst_ni)

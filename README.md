@@ -169,11 +169,6 @@ setup slack is on that window.
 - The job-progress proof (`make formal-edge-seq`) is unbounded but at small
   sizes (TIMEOUT up to 15, REPS up to 3). A run at TIMEOUT up to 255 did not
   close.
-- The sequencer holds three repetition slots while the assembler grants four
-  credits, so only the minimum signal times of the specification keep a
-  repetition from being armed into a busy slot. That was found by reading the
-  RTL and is not proved. The assertion `a_arm_free_slot` checks it in every
-  simulation.
 - The random cases leave out stimulus whose outcome the reference model cannot
   predict: a main reset with TREADY high during a calibration record, a
   CAL_SWAP close to the end of a pass or random TREADY during a pass with
