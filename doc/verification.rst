@@ -682,6 +682,64 @@ sections and design-review findings that they show.
        level-path offset of +280 ps, where the rise of the last capture of
        each repetition is seen in the arm cycle of the next and is skipped
      - 4.2, 6.3
+   * - ``probe_meas_count_limits``
+     - 2^COARSE_W - 1 clocks with fine times adding almost a clock, exact,
+       and 2^COARSE_W clocks with fine times taking almost a clock off, range
+       error, in every mode, rising and falling, negative in mode 2, range
+       error as the first measurement of a job
+     - 8, 9.1, 9.2
+   * - ``probe_meas_span_saturated``
+     - spans of 2^(COARSE_W+1) - 1 clocks and more with measurement records
+       in modes 2, 4 and 5, negative in mode 2, reported with the saturated
+       span, then an ordinary job
+     - 8, 9.1
+   * - ``probe_meas_round_ties``
+     - TAP_NOMINAL of 2^16 and PERIOD_FS of 128, 2^31 + 1 and 2^32 - 1, so
+       that interval, high time and period values end in exactly one half on
+       both sides of zero, duty cycle and frequency from them
+     - 5, 7.2, 9.1
+   * - ``probe_meas_expiry_abort``
+     - repetitions completing in the cycle of their expiry, a stop seen one
+       cycle late, aborts one cycle before, in and after an expiry and the
+       last completion, in the completion of a repetition other than the
+       last, after a trigger and in its arm cycle, missing lines 1 and 2 of a
+       duty cycle, TIMEOUT of 1 and 2
+     - 6.3, 6.5, 10, 12
+   * - ``probe_meas_trigger_leave``
+     - triggers in the cycles around the one in which a job leaves the queue,
+       idle and behind a plain job, a job reaching the queue in the cycle the
+       previous one ends, all missed, each job then armed by a later trigger
+     - 6.2, 12
+   * - ``probe_meas_ordinal_high``
+     - ordinals 8, 9, 12 and 15 in modes 0 to 6, rising and falling, with
+       stop fields that modes 5 and 6 must ignore
+     - 5, 6.1, 6.3
+   * - ``probe_meas_same_edge``
+     - start and stop on one channel and polarity capturing one edge, near
+       main and phase-shifted clock edges and the slip bounds, a late capture
+       on line 0 only (N of -1), the same with LEAD 0 where the stop is
+       discarded and the next pulse measured
+     - 4.1, 6.3, 8
+   * - ``probe_meas_same_edge_window``
+     - one edge on both lines within 12 ps of clock edges and slip bounds
+       with a 30 ps window, rising and falling, both resolutions seen
+     - 4.1, 8
+   * - ``probe_meas_cal_offset_pos``, ``probe_meas_cal_offset_neg``
+     - calibration of 2^16 hits, then measurements with a 40 ps window and
+       level-path offsets of +305 and -305 ps, edges near both clocks, both
+       synchronizer samples and the slip bounds, one edge on both lines, duty
+       cycle
+     - 4.2, 7.3, 8
+   * - ``probe_meas_lead_limits``
+     - start seen exactly LEAD and LEAD + 1 clocks after the stop capture
+       with LEAD of 5, 300, 600, 2^15 and 65,535, about 134,000 clocks
+     - 6.3, 8
+   * - ``probe_meas_code_flags``
+     - non-monotone words from a start pulse that has fallen by the clock
+       edge, overruns on a 2.56 ns line (bin 255), gaps 8 and 9 taps below
+       the highest one, a code and a range error in one measurement, rising
+       and falling, counts, ERR_INFO and interrupt
+     - 7.1, 9.2, 10
 
 5.2 Full-Size Runs
 ------------------

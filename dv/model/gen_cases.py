@@ -2913,6 +2913,561 @@ def case_arm_rise_after_capture(b):
     b.end = push + 200
 
 
+# ============================================================================
+# Measurement corners
+# ============================================================================
+PROBE_FIRST = 100
+PROBE_QUIET = 70
+
+
+def probe_meas_edge(profiles, line, word, count):
+    """Time of an edge that the word of cycle `word` shows with `count` ones on `line`."""
+    cum = np.cumsum(profiles[line])
+    elapsed = (int(cum[count - 1]) + int(cum[count])) // 2
+    return fs(word) - elapsed
+
+
+def probe_meas_errors(b, at):
+    """First error of the last job, then cleared for the next one."""
+    b.read(at, tm.REG_ERR_INFO)
+    b.write(at, tm.REG_ERR_INFO, 0)
+
+
+def probe_meas_count_limits(b):
+    # Each mode measures 2^COARSE_W - 1 clocks with the fine times adding
+    # almost a clock, so the interval is close to 2^COARSE_W clocks and must
+    # be exact, then 2^COARSE_W clocks with fine times taking almost a clock
+    # off, which gives a range error on the count alone. Every edge keeps
+    # 0.05 T from a clock edge.
+    limit = 1 << b.build[0]
+    long_pair = (0.05, limit - 1 + 0.95)
+    short_pair = (0.95, limit + 0.05)
+    base = PROBE_FIRST
+    b.write(20, tm.REG_IRQ_EN, 0x4)
+
+    # Modes 0 and 1 on two channels, rising and falling
+    for ch in (0, 1):
+        b.pin(ch, fs(20.5), 1)
+    for mode, start, stop, tag in ((0, START_CH, STOP_CH, 0x10), (1, (0, 0, 1, 1), (0, 1, 1, 1), 0x11)):
+        b.push(base - PROBE_QUIET, mode=mode, start=start, stop=stop, reps=2, timeout=2000, tag=tag)
+        invert = start[2]
+        for index, (first, second) in enumerate((long_pair, short_pair)):
+            slot = base + index * (limit + 40)
+            b.pulse(channel(start), fs(slot + first), fs(8.0), invert)
+            b.pulse(channel(stop), fs(slot + second), fs(8.0), invert)
+        base += 2 * (limit + 40) + 100
+
+    # Mode 2 with the stop ahead of the start by the same counts, the range
+    # error first so that the statistics start from the second measurement
+    b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=2, timeout=2000, tag=0x12,
+           lead=limit + 44)
+    for index, (first, second) in enumerate((short_pair, long_pair)):
+        slot = base + index * (limit + 40)
+        b.pulse(channel(STOP_CH), fs(slot + first), fs(8.0))
+        b.pulse(channel(START_CH), fs(slot + second), fs(8.0))
+    base += 2 * (limit + 40) + 100
+
+    # Mode 3, one high pulse per measurement
+    width = (3, 0, 0, 1)
+    b.push(base - PROBE_QUIET, mode=3, start=width, stop=(3, 0, 1, 1), reps=2, timeout=2000, tag=0x13)
+    for index, (first, second) in enumerate((long_pair, short_pair)):
+        slot = base + index * (limit + 40)
+        b.pin(channel(width), fs(slot + first), 1)
+        b.pin(channel(width), fs(slot + second), 0)
+    base += 2 * (limit + 40) + 100
+
+    # Mode 4 on one channel and polarity
+    period = (2, 1, 0, 1)
+    b.push(base - PROBE_QUIET, mode=4, start=period, stop=period, reps=2, timeout=2000, tag=0x14)
+    for index, (first, second) in enumerate((short_pair, long_pair)):
+        slot = base + index * (limit + 40)
+        b.pulse(channel(period), fs(slot + first), fs(8.0))
+        b.pulse(channel(period), fs(slot + second), fs(8.0))
+    base += 2 * (limit + 40) + 100
+
+    # Modes 5 and 6, the period line at both counts, high time of 100 clocks
+    for mode, ch, tag in ((5, (5, 0, 0, 1), 0x15), (6, (5, 1, 0, 1), 0x16)):
+        b.push(base - PROBE_QUIET, mode=mode, start=ch, reps=2, timeout=2000, tag=tag)
+        for index, (first, second) in enumerate((long_pair, short_pair)):
+            slot = base + index * (limit + 40)
+            b.pulse(channel(ch), fs(slot + first), fs(100.4))
+            b.pulse(channel(ch), fs(slot + second), fs(12.0))
+        base += 2 * (limit + 40) + 100
+    b.read(base, tm.REG_ERR_INFO)
+    b.read(base, tm.REG_ERR_FLAGS)
+    b.read(base, tm.REG_IRQ_STATUS)
+    b.read(base, tm.REG_JOBS_DONE)
+    b.end = base + 100
+
+
+def probe_meas_span_saturated(b):
+    # Spans from 2^(COARSE_W+1) - 1 clocks up, where S saturates, with
+    # measurement records on, then an ordinary job behind them.
+    limit = 1 << b.build[0]
+    spans = (2 * limit - 1, 2 * limit + 88, 4 * limit - 20)
+    base = PROBE_FIRST
+    b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=3, timeout=4 * limit + 400, tag=0x20)
+    for span in spans:
+        b.pulse(channel(START_CH), fs(base + 0.35), fs(8.0))
+        b.pulse(channel(STOP_CH), fs(base + span + 0.6), fs(8.0))
+        base += span + 60
+    base += 100
+
+    b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=4 * limit + 400, tag=0x21,
+           lead=2 * limit + 200)
+    b.pulse(channel(STOP_CH), fs(base + 0.35), fs(8.0))
+    b.pulse(channel(START_CH), fs(base + 2 * limit + 88 + 0.6), fs(8.0))
+    base += 2 * limit + 88 + 160
+
+    period = (2, 1, 0, 1)
+    b.push(base - PROBE_QUIET, mode=4, start=period, stop=period, reps=1, timeout=4 * limit + 400, tag=0x22)
+    b.pulse(channel(period), fs(base + 0.35), fs(8.0))
+    b.pulse(channel(period), fs(base + 2 * limit + 88 + 0.6), fs(8.0))
+    base += 2 * limit + 88 + 160
+
+    ratio = (5, 0, 0, 1)
+    b.push(base - PROBE_QUIET, mode=5, start=ratio, reps=1, timeout=4 * limit + 400, tag=0x23)
+    b.pulse(channel(ratio), fs(base + 0.35), fs(200.2))
+    b.pulse(channel(ratio), fs(base + 2 * limit + 88 + 0.6), fs(8.0))
+    base += 2 * limit + 88 + 160
+
+    b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=2, tag=0x24)
+    slot_pairs(b, base, 2, 50, [3_456_789, 12_345_678], [0.3, 0.7])
+    b.end = base + 400
+
+
+def probe_meas_round_ties(b, profiles):
+    # TAP_NOMINAL of 2^16 makes center(k) = 256 k + 128, so an interval is
+    # N 2^16 + 256 (k_start - k_stop). The counts are placed in the middle of
+    # their bins, and PERIOD_FS is picked so that many values end in exactly
+    # one half, on both sides of zero.
+    b.write(20, tm.REG_TAP_NOMINAL, 1 << 16)
+    base = PROBE_FIRST
+    plans = (
+        (128, 0x30, [(0, 40, 41), (0, 41, 40), (-1, 101, 100), (1, 100, 101), (0, 37, 40),
+                     (-2, 200, 3), (0, 120, 240), (3, 7, 8)]),
+        (0xFFFFFFFF, 0x31, [(0, 20, 148), (0, 148, 20), (-3, 150, 22), (2, 30, 30), (5, 1, 240),
+                            (-1, 60, 188), (1, 188, 60)]),
+        (0x80000001, 0x32, [(0, 20, 148), (1, 148, 20), (-2, 200, 72), (0, 33, 34)]),
+    )
+    for period_fs, tag, reps in plans:
+        b.write(base - PROBE_QUIET - 20, tm.REG_PERIOD_FS, period_fs)
+        b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=len(reps), tag=tag, lead=6,
+               hist_shift=6)
+        for index, (count, k_start, k_stop) in enumerate(reps):
+            word = base + 60 * index + 10
+            b.pulse(channel(START_CH), probe_meas_edge(profiles, 0, word, k_start), fs(8.0))
+            b.pulse(channel(STOP_CH), probe_meas_edge(profiles, 1, word + count, k_stop), fs(8.0))
+        base += 60 * len(reps) + 200
+
+    # Duty cycle with high time and period ending in one half
+    ratio = (5, 0, 0, 1)
+    b.write(base - PROBE_QUIET - 20, tm.REG_PERIOD_FS, 128)
+    b.push(base - PROBE_QUIET, mode=5, start=ratio, reps=2, tag=0x33)
+    for index, (counts, words) in enumerate((((50, 47, 211), (14, 27)), ((9, 200, 100), (20, 33)))):
+        word = base + 80 * index + 10
+        rise = probe_meas_edge(profiles, 0, word, counts[0])
+        fall = probe_meas_edge(profiles, 1, word + words[0], counts[1])
+        b.pin(channel(ratio), rise, 1)
+        b.pin(channel(ratio), fall, 0)
+        b.pulse(channel(ratio), probe_meas_edge(profiles, 2, word + words[1], counts[2]), fs(8.0))
+    base += 160 + 200
+
+    # Frequency with an unsigned period register of 2^32 - 1 fs
+    b.write(base - PROBE_QUIET - 20, tm.REG_PERIOD_FS, 0xFFFFFFFF)
+    b.push(base - PROBE_QUIET, mode=6, start=ratio, reps=2, tag=0x34)
+    for index, counts in enumerate(((20, 90, 148), (230, 100, 102))):
+        word = base + 80 * index + 10
+        b.pin(channel(ratio), probe_meas_edge(profiles, 0, word, counts[0]), 1)
+        b.pin(channel(ratio), probe_meas_edge(profiles, 1, word + 12, counts[1]), 0)
+        b.pulse(channel(ratio), probe_meas_edge(profiles, 2, word + 24, counts[2]), fs(8.0))
+    base += 160 + 100
+    b.end = base + 200
+
+
+def probe_meas_expiry_abort(b):
+    # Trigger-wait jobs arm in trigger + 2, so every expiry and completion
+    # falls in a known cycle. An abort written with its setup phase in
+    # cycle c acts in cycle c + 2.
+    job = dict(mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=60)
+
+    def start_stop(arm, start, stop):
+        b.pulse(channel(START_CH), seen_at(arm + start), fs(8.0))
+        if stop is not None:
+            b.pulse(channel(STOP_CH), seen_at(arm + stop), fs(8.0))
+
+    def abort(cycle):
+        b.write(cycle - 2, tm.REG_CMD, tm.CMD_ABORT)
+
+    # Two repetitions that each complete in the cycle of their expiry
+    arm = trigger_job(b, 100, **dict(job, reps=2, tag=0x40)) - 1
+    start_stop(arm, 20, 60)
+    start_stop(arm + 61, 25, 60)
+    probe_meas_errors(b, 350)
+
+    # Stop seen one cycle after the expiry
+    arm = trigger_job(b, 400, **dict(job, tag=0x41)) - 1
+    start_stop(arm, 20, 61)
+    probe_meas_errors(b, 560)
+
+    # Abort one cycle before, in and one cycle after the expiry
+    for index, lag in enumerate((-1, 0, 1)):
+        trigger = 700 + 300 * index
+        arm = trigger_job(b, trigger, **dict(job, tag=0x42 + index)) - 1
+        start_stop(arm, 20, None)
+        abort(arm + 60 + lag)
+        probe_meas_errors(b, trigger + 160)
+
+    # Abort in, and one cycle before, the completion of the last repetition
+    for index, lag in enumerate((0, -1)):
+        trigger = 1600 + 300 * index
+        arm = trigger_job(b, trigger, **dict(job, reps=2, timeout=200, tag=0x45 + index)) - 1
+        start_stop(arm, 20, 40)
+        start_stop(arm + 41, 25, 49)
+        abort(arm + 41 + 49 + lag)
+        probe_meas_errors(b, trigger + 200)
+
+    # Abort in the completion cycle of the first of three repetitions
+    arm = trigger_job(b, 2200, **dict(job, reps=3, timeout=200, tag=0x47)) - 1
+    start_stop(arm, 20, 40)
+    start_stop(arm + 41, 25, 49)
+    abort(arm + 40)
+    probe_meas_errors(b, 2400)
+
+    # Duty cycle expiring with line 2 missing, then with line 1 missing
+    ratio = (5, 0, 0, 1)
+    arm = trigger_job(b, 2500, mode=5, start=ratio, reps=1, timeout=80, tag=0x48) - 1
+    b.pulse(channel(ratio), seen_at(arm + 20), fs(10.0))
+    probe_meas_errors(b, 2700)
+    held = (6, 0, 0, 1)
+    arm = trigger_job(b, 2800, mode=5, start=held, reps=1, timeout=80, tag=0x49) - 1
+    b.pulse(channel(held), seen_at(arm + 20), fs(200.0))
+    probe_meas_errors(b, 3000)
+
+    # TIMEOUT of 1 and 2 on plain jobs and of 1 on a trigger-wait job
+    b.push(3100, mode=2, start=START_CH, stop=STOP_CH, reps=2, timeout=1, tag=0x4A)
+    probe_meas_errors(b, 3180)
+    b.push(3200, mode=3, start=(3, 0, 0, 1), stop=(3, 0, 1, 1), reps=1, timeout=2, tag=0x4B)
+    probe_meas_errors(b, 3280)
+    b.push(3300, mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=1, tag=0x4C, trig=1)
+    probe_meas_errors(b, 3380)
+
+    # Abort between a trigger and its arm, and in the arm cycle
+    for index in range(2):
+        trigger = 3480 + 120 * index
+        trigger_job(b, trigger, **dict(job, timeout=500, tag=0x4D + index))
+        abort(trigger + 1 + index)
+        probe_meas_errors(b, trigger + 40)
+
+    # A plain job after all of them measures normally
+    b.push(3700, mode=2, start=START_CH, stop=STOP_CH, reps=2, tag=0x4F)
+    slot_pairs(b, 3800, 2, 50, [2_222_222, 7_777_777], [0.4, 0.8])
+    b.read(4000, tm.REG_JOBS_DONE)
+    b.read(4000, tm.REG_ERR_FLAGS)
+    b.read(4000, tm.REG_STATUS)
+    b.intended += ["captured close to the timeout", "abort in the cycle a repetition completes"]
+    b.end = 4100
+
+
+def probe_meas_trigger_leave(b):
+    # The cycle in which a job leaves the queue is left to the design, but a
+    # trigger up to four cycles after it always finds the job settling. The
+    # model leaves 2 cycles after the CMD access, so a trigger 1, 2 or 3
+    # cycles after the access lands one cycle before, in and one cycle after
+    # the leave, and is missed whatever the design's choice.
+    job = dict(mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=3000, trig=1)
+    b.write(20, tm.REG_IRQ_EN, 0x10)
+    base = 100
+    for index in range(3):
+        access = base + 11
+        b.push(base, tag=0x50 + index, **job)
+        b.trigger(access + 1 + index)
+        b.trigger(access + 60)
+        slot_pairs(b, access + 80, 1, 50, [4_000_000 + 1_000_000 * index], [0.3 + 0.2 * index])
+        base += 200
+
+    # A trigger-wait job queued behind a plain job, with its missed trigger
+    # one cycle before, in and one cycle after the cycle the model lets it
+    # leave. The third is pushed so that it reaches the queue in the cycle
+    # the plain job ends, while its records drain.
+    for index in range(3):
+        first = base + PROBE_QUIET
+        b.push(base, mode=2, start=(2, 0, 0, 1), stop=(6, 0, 0, 1), reps=2, tag=0x58 + index)
+        last_stop = None
+        for rep in range(2):
+            t_start = fs(first + 40 * rep + 0.45)
+            b.pulse(4, t_start, fs(8.0))
+            last_stop = t_start + 5_555_555 + 1_000_000 * index
+            b.pulse(12, last_stop, fs(8.0))
+        end = seen_cycle(last_stop)
+        access = end - 1 if index == 2 else base + 20
+        b.push(access - 11, tag=0x5B + index, **job)
+        b.trigger(end + tm.JOB_GAP - 1 + index)
+        b.trigger(end + 60)
+        slot_pairs(b, end + 80, 1, 50, [9_876_543], [0.6])
+        base = end + 250
+    b.irq(base)
+    b.read(base, tm.REG_MISSED_TRIG)
+    b.read(base, tm.REG_ERR_INFO)
+    b.read(base, tm.REG_IRQ_STATUS)
+    b.read(base, tm.REG_JOBS_DONE)
+    b.end = base + 100
+
+
+def probe_meas_ordinal_high(b):
+    # Ordinals up to 15 on every line that takes one. Every job starts in a
+    # quiet stretch, and a released line sees its edge 5 clocks or more after
+    # its guard window.
+    base = PROBE_FIRST
+
+    # Mode 2: start on the 15th rise of one channel, stop on the 8th fall of
+    # another that idles high
+    start = (1, 0, 0, 15)
+    stop = (4, 1, 1, 8)
+    b.pin(channel(stop), fs(20.5), 1)
+    b.push(base - PROBE_QUIET, mode=2, start=start, stop=stop, reps=2, timeout=3000, tag=0x60)
+    for rep in range(2):
+        first = base + 240 * rep
+        for index in range(15):
+            b.pulse(channel(start), fs(first + 14 * index + 0.37), fs(6.0))
+        for index in range(8):
+            b.pulse(channel(stop), fs(first + 7 + 30 * index + 0.81), fs(6.0), invert=1)
+    base += 480 + 100
+
+    # Mode 0 on one channel: start on the 8th rise, stop on the 15th
+    ch = (3, 1, 0, 8)
+    b.push(base - PROBE_QUIET, mode=0, start=ch, stop=(3, 1, 0, 15), reps=1, timeout=3000, tag=0x61)
+    for index in range(16):
+        b.pulse(channel(ch), fs(base + 14 * index + 0.62), fs(6.0))
+    base += 16 * 14 + 100
+
+    # Mode 3: width of the 12th low pulse
+    ch = (3, 0, 1, 12)
+    b.pin(channel(ch), fs(base - 90.5), 1)
+    b.push(base - PROBE_QUIET, mode=3, start=ch, stop=(3, 0, 0, 1), reps=1, timeout=3000, tag=0x62)
+    for index in range(13):
+        b.pulse(channel(ch), fs(base + 18 * index + 0.13), fs(7.0 + 0.1 * index), invert=1)
+    base += 13 * 18 + 100
+
+    # Mode 4: period over 15 rises of one channel
+    ch = (6, 1, 0, 1)
+    b.push(base - PROBE_QUIET, mode=4, start=ch, stop=(6, 1, 0, 15), reps=1, timeout=3000, tag=0x63)
+    for index in range(17):
+        b.pulse(channel(ch), fs(base + 14 * index + 0.29), fs(6.0))
+    base += 17 * 14 + 100
+
+    # Modes 5 and 6 with start ordinals 15 and 9 and stop fields that must
+    # be ignored
+    ch = (7, 0, 1, 15)
+    b.pin(channel(ch), fs(base - 90.5), 1)
+    b.push(base - PROBE_QUIET, mode=5, start=ch, stop=(7, 1, 0, 13), reps=1, timeout=3000, tag=0x64)
+    for index in range(17):
+        b.pulse(channel(ch), fs(base + 16 * index + 0.71), fs(6.0 + 0.125 * index), invert=1)
+    base += 17 * 16 + 100
+    ch = (7, 1, 0, 9)
+    b.push(base - PROBE_QUIET, mode=6, start=ch, stop=(0, 0, 1, 0), reps=1, timeout=3000, tag=0x65)
+    for index in range(11):
+        b.pulse(channel(ch), fs(base + 18 * index + 0.52), fs(9.0))
+    base += 11 * 18 + 100
+    b.read(base, tm.REG_ERR_FLAGS)
+    b.end = base + 100
+
+
+def probe_meas_same_edge(b, profiles):
+    # Start and stop select the same channel and polarity with ordinal 1, so
+    # both lines capture one edge and the interval is the difference of the
+    # two fine times. Tap 0 of line 1 is shorter than that of line 0, and an
+    # edge between the two before a clock edge is captured late on line 0
+    # only: the stop is captured one clock ahead of the start, N is -1 and
+    # LEAD 3 keeps the pair.
+    tap0 = (profiles[0][0], profiles[1][0])
+    if tap0[1] + 8 > tap0[0]:
+        raise ValueError(f"{b.name}: tap 0 of line 1 is not shorter than that of line 0")
+    between = (tap0[0] + tap0[1]) // 2
+    before = [between, 5_000, tap0[0] + 2_000, 20_000, T // 2 + 3_000, T // 2 - 3_000,
+              3 * T // 4 + 3_000, 3 * T // 4 - 3_000, 7 * T // 8 + 3_000, 7 * T // 8 - 3_000, T - 3_000, between]
+    base = PROBE_FIRST
+    for mode, ch, tag in ((2, (1, 1, 0, 1), 0x70), (1, (4, 0, 1, 1), 0x71)):
+        invert = ch[2]
+        if invert:
+            b.pin(channel(ch), fs(20.5), 1)
+        b.push(base - PROBE_QUIET, mode=mode, start=ch, stop=ch, reps=len(before), tag=tag, lead=3, hist_shift=8)
+        for index, elapsed in enumerate(before):
+            b.pulse(channel(ch), fs(base + 40 * index) - elapsed, fs(8.0), invert)
+        base += 40 * len(before) + 100
+
+    # With LEAD 0 the late start is one cycle past the lead, also when it is
+    # seen in the cycle of the discard. Line 1 arms again and captures the
+    # next pulse, so those repetitions measure one pulse period.
+    ch = (6, 1, 0, 1)
+    b.push(base - PROBE_QUIET, mode=0, start=ch, stop=ch, reps=3, tag=0x72, lead=0)
+    for index, elapsed in enumerate((between, 30_000, between, 1_500_000, 700_000)):
+        b.pulse(channel(ch), fs(base + 40 * index) - elapsed, fs(8.0))
+    b.intended.append("close to the stop lead limit")
+    b.end = base + 40 * 5 + 200
+
+
+def probe_meas_same_edge_window(b):
+    # One edge on both lines within 12 ps of a main or phase-shifted clock
+    # edge or a slip bound, with a 30 ps window, so the two lines resolve
+    # their taps and both synchronizers independently.
+    b.window = 30_000
+    b.options.append("meta-both")
+    anchors = (0.0, 0.25, 0.5, 0.125, 0.0, 0.25)
+    base = PROBE_FIRST
+    for mode, ch, tag, invert in ((2, (2, 0, 0, 1), 0x74, 0), (1, (5, 1, 1, 1), 0x75, 1)):
+        if invert:
+            b.pin(channel(ch), fs(20.5), 1)
+        b.push(base - PROBE_QUIET, mode=mode, start=ch, stop=ch, reps=24, tag=tag, lead=3, hist_shift=8)
+        for index in range(24):
+            skew = int(b.rng.uniform(-12_000, 12_000))
+            time = fs(base + 40 * index + anchors[index % len(anchors)]) + skew
+            b.pulse(channel(ch), time, fs(8.0), invert)
+        base += 40 * 24 + 100
+    b.end = base + 100
+
+
+def probe_meas_cal_offset(b, offset):
+    # Calibrated tables with a 40 ps window and a level-path offset 2 ps
+    # short of T/8 together with it, edges near the clock edges of both
+    # domains, both synchronizer samples and the slip bounds
+    b.window = 40_000
+    b.offset = offset
+    if abs(offset) + b.window >= T // 8:
+        raise ValueError(f"{b.name}: offset and window reach T/8")
+    b.options.append("meta-both")
+    b.write(150, tm.REG_CMD, tm.CMD_CAL_START)
+    done = 150 + (1 << b.build[1]) + 1000
+    b.read(done, tm.REG_STATUS, 0xF80)
+    shift = offset / T
+    anchors = [0.0, 0.25, (-shift) % 1.0, (0.25 - shift) % 1.0, 0.5, 0.875, 0.125]
+    count = 42
+    phases = []
+    for index in range(count * 2):
+        skew = b.rng.uniform(-15_000, 15_000) / T
+        phases.append((anchors[index % len(anchors)] + skew) % 1.0)
+    intervals = [fs(int(b.rng.integers(0, 40)) + phases[2 * i + 1]) - fs(phases[2 * i]) for i in range(count)]
+    b.push(done + 20, mode=2, start=START_CH, stop=STOP_CH, reps=count, tag=0x78, lead=3, hist_shift=10)
+    last = slot_pairs(b, done + 100, count, 60, intervals, phases[0::2])
+
+    # One edge on both lines
+    ch = (6, 0, 0, 1)
+    b.push(last + 30, mode=2, start=ch, stop=ch, reps=14, tag=0x79, lead=3, hist_shift=8)
+    for index in range(14):
+        skew = int(b.rng.uniform(-15_000, 15_000))
+        b.pulse(channel(ch), fs(last + 100 + 40 * index + anchors[index % len(anchors)]) + skew, fs(8.0))
+    last += 100 + 40 * 14
+
+    # Duty cycle with every edge near an anchor
+    ch = (5, 1, 0, 1)
+    b.push(last + 30, mode=5, start=ch, reps=6, tag=0x7A)
+    time = last + 100
+    for index in range(14):
+        rise = fs(time + anchors[index % len(anchors)]) + int(b.rng.uniform(-15_000, 15_000))
+        high = fs(int(b.rng.integers(8, 14)) + anchors[(index + 3) % len(anchors)])
+        b.pulse(channel(ch), rise, high)
+        time += 30
+    b.intended += ["rise close to its guard window", "rise close to its arm"]
+    b.end = time + 300
+
+
+def probe_meas_lead_limits(b):
+    # The start of each pair is seen exactly LEAD clocks after the stop
+    # capture, which keeps the pair, or one clock later, which discards the
+    # stop. A discarded stop is followed by a fresh one 30 clocks after the
+    # start. LEAD values pass 2^COARSE_W, 2^(COARSE_W+1) and 2^15.
+    base = PROBE_FIRST
+    for lead, tag, reps in ((5, 0x90, (0, 1)), (300, 0x91, (0, 1)), (600, 0x92, (0, 1)),
+                            (0x8000, 0x93, (0, 1)), (0xFFFF, 0x94, (0,))):
+        b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=len(reps), timeout=0x30000,
+               tag=tag, lead=lead)
+        for late in reps:
+            stop = base + 0.4
+            start = stop + lead + late
+            b.pulse(channel(STOP_CH), fs(stop), fs(8.0))
+            b.pulse(channel(START_CH), fs(start), fs(8.0))
+            if late:
+                b.pulse(channel(STOP_CH), fs(start + 30.2), fs(8.0))
+            base = int(start) + 100
+        base += 100
+    b.read(base, tm.REG_ERR_FLAGS)
+    b.intended.append("close to the stop lead limit")
+    b.end = base + 100
+
+
+def probe_meas_code_flags(b, profiles):
+    # Code errors made without a capture window. Line 1 has 10 ps taps, so
+    # it is 2.56 ns long and an edge older than that fills every tap, an
+    # overrun read in bin 255. A start pulse that has fallen again by the
+    # clock edge leaves zeros below its ones, a non-monotone word, and its
+    # rise is seen one cycle after the capture. Two short gaps near tap 0
+    # place a zero exactly 8 and 9 taps below the highest one.
+    b.taps = [list(profiles[0]), [10_000] * 256, list(profiles[2])]
+    cum = np.cumsum(profiles[0])
+
+    def middle(k):
+        return (int(cum[k - 1]) + int(cum[k])) // 2
+
+    def start_edge(kind, word):
+        ch = channel(START_CH)
+        now = fs(word)
+        if kind == "normal":
+            b.pulse(ch, now - 1_234_567, fs(8.0))
+        elif kind == "fallen":
+            b.pin(ch, now - 1_000_000, 1)
+            b.pin(ch, now - 300_000, 0)
+            b.pin(ch, now + 500_000, 1)
+            b.pin(ch, now + fs(8.0), 0)
+        else:
+            top = 30 if kind == "gap8" else 31
+            b.pin(ch, now - middle(top), 1)
+            b.pin(ch, now - middle(23), 0)
+            b.pin(ch, now - middle(21), 1)
+            b.pin(ch, now + fs(8.0), 0)
+
+    def stop_edge(kind, word):
+        ch = channel(STOP_CH)
+        now = fs(word)
+        elapsed = {"normal": 1_500_000, "overrun": 2_650_000, "late": 5_000}[kind]
+        b.pulse(ch, now - elapsed, fs(8.0))
+
+    limit = 1 << b.build[0]
+    plan = [("fallen", "normal", 7), ("normal", "overrun", 9), ("normal", "normal", 4), ("gap8", "normal", 6),
+            ("gap9", "normal", 5), ("fallen", "overrun", 12), ("fallen", "normal", limit), ("normal", "late", 3)]
+    b.write(20, tm.REG_IRQ_EN, 0x4)
+    base = PROBE_FIRST
+    b.push(base - PROBE_QUIET, mode=2, start=START_CH, stop=STOP_CH, reps=len(plan), timeout=2000, tag=0x98,
+           hist_shift=8)
+    for start, stop, count in plan:
+        start_edge(start, base)
+        stop_edge(stop, base + count)
+        base += count + 60
+    b.irq(base)
+    b.read(base, tm.REG_ERR_INFO)
+    b.read(base, tm.REG_ERR_FLAGS)
+    b.read(base, tm.REG_IRQ_STATUS)
+
+    # Fall time with the fallen pattern and the overrun on the stop line
+    for ch in (0, 1):
+        b.pin(ch, fs(base + 10.5), 1)
+    base += 100
+    b.push(base - PROBE_QUIET, mode=1, start=(0, 0, 1, 1), stop=(0, 1, 1, 1), reps=3, timeout=2000, tag=0x99)
+    for index, kind in enumerate(("fallen", "normal", "overrun")):
+        word = base + 60 * index
+        b.pulse(0, fs(word) - 2_000_000, fs(8.0), invert=1)
+        stop = fs(word + 6)
+        if kind == "fallen":
+            b.pin(1, stop - 1_000_000, 0)
+            b.pin(1, stop - 300_000, 1)
+            b.pin(1, stop + 500_000, 0)
+            b.pin(1, stop + fs(8.0), 1)
+        else:
+            b.pulse(1, stop - (2_650_000 if kind == "overrun" else 700_000), fs(8.0), invert=1)
+    base += 200
+    b.read(base, tm.REG_ERR_FLAGS)
+    b.end = base + 100
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -3011,6 +3566,28 @@ def case_list(profiles):
          lambda b: case_random_window(b, 223, 20_000, -120_000, 300)),
         ("arm_rise_after_capture", "rise of the last capture seen in the next arm cycle, offset +280 ps",
          case_arm_rise_after_capture),
+        ("probe_meas_count_limits", "2^COARSE_W - 1 and 2^COARSE_W clocks in every mode",
+         probe_meas_count_limits),
+        ("probe_meas_span_saturated", "saturated spans with measurement records", probe_meas_span_saturated),
+        ("probe_meas_round_ties", "femtosecond values ending in one half, large PERIOD_FS",
+         lambda b: probe_meas_round_ties(b, profiles)),
+        ("probe_meas_expiry_abort", "completion, expiry and abort in the same and adjacent cycles",
+         probe_meas_expiry_abort),
+        ("probe_meas_trigger_leave", "triggers around the cycle a job leaves the queue",
+         probe_meas_trigger_leave),
+        ("probe_meas_ordinal_high", "ordinals up to 15 in every mode", probe_meas_ordinal_high),
+        ("probe_meas_same_edge", "start and stop on one edge, late capture on one line",
+         lambda b: probe_meas_same_edge(b, profiles)),
+        ("probe_meas_same_edge_window", "one edge on both lines near clock edges with a window",
+         probe_meas_same_edge_window),
+        ("probe_meas_cal_offset_pos", "calibrated table, 40 ps window, offset +305 ps",
+         lambda b: probe_meas_cal_offset(b, 305_000)),
+        ("probe_meas_cal_offset_neg", "calibrated table, 40 ps window, offset -305 ps",
+         lambda b: probe_meas_cal_offset(b, -305_000)),
+        ("probe_meas_lead_limits", "start seen LEAD and LEAD + 1 clocks after the stop, LEAD up to 65,535",
+         probe_meas_lead_limits),
+        ("probe_meas_code_flags", "non-monotone and overrun words, gaps of 8 and 9 taps",
+         lambda b: probe_meas_code_flags(b, profiles)),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

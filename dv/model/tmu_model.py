@@ -997,6 +997,7 @@ class Model:
         # it from the stamp rules, because its level rise need not be the
         # captured edge.
         positions = []
+        rises = []
         for line, cap in enumerate(caps):
             rise, position, coarse = self.stamp_position(line, cap, fines[line])
             for begin, end in self.ps_windows:
@@ -1009,8 +1010,20 @@ class Model:
                 flags |= rec.FLAG_COARSE
                 position = rise
             positions.append(position)
+            rises.append(rise)
+
+        # The span S of an edge counts from the first stamped rise of the
+        # measurement and saturates at 2^(COARSE_W+1) - 1. A saturated edge
+        # is placed at that span with no slip, so its count is no longer the
+        # clock count of the captured words.
+        span_max = (2 << self.coarse_w) - 1
+        first = min(rises)
+        saturated = [rise - first >= span_max for rise in rises]
+        for line in range(len(caps)):
+            if saturated[line]:
+                positions[line] = first + span_max
         captures = [cap.capture for cap in caps]
-        if flags & rec.FLAG_COARSE:
+        if flags & rec.FLAG_COARSE or any(saturated):
             captures = positions
         else:
             for line in range(1, len(caps)):
@@ -1018,7 +1031,7 @@ class Model:
                     self.warn(cycle, f"stamp rules give a count {positions[line] - positions[0]} for line {line},"
                                      f" the capture clocks {captures[line] - captures[0]}")
         limit = 1 << self.coarse_w
-        if max(captures) - min(captures) >= 2 * limit - 1:
+        if any(saturated):
             flags |= rec.FLAG_RANGE
         period_fs = self.regs[REG_PERIOD_FS]
 
