@@ -535,9 +535,11 @@ bank is free, the sequencer holds an assembler slot, and no table swap is
 pending. The lines are then taken from calibration, selected and inverted, and
 held clear for the settling time of 4 clocks. A job without TRIG_WAIT arms its
 first repetition in the next cycle. A job with TRIG_WAIT becomes ready and waits
-for ``trigger_i``. A trigger seen high in cycle t arms the job in cycle t+2. A
-trigger that finds no ready job, including one still settling, is counted in
-MISSED_TRIG, records a missed-trigger error and sets IRQ MISSED.
+for ``trigger_i``. A trigger seen high in cycle t arms the job in cycle t+2,
+and the job is no longer ready from cycle t+1. A trigger that finds no ready
+job, including one still settling or one taken by a trigger in the cycle
+before, is counted in MISSED_TRIG, records a missed-trigger error and sets IRQ
+MISSED.
 
 A repetition is armed only when the sequencer holds one of the 4 assembler
 slots. The next repetition is armed in the cycle after the previous one
@@ -789,8 +791,8 @@ In modes 5 and 6 the high time is the femtosecond interval from line 0 to line
 ``round(2^16 · high / period)`` and the frequency
 ``round(10^15 · 2^16 / period)``. Every rounding in this section is to the
 nearest integer with ties away from zero. For a measurement with a coarse
-error, N follows from the stamps as in section 8 and can differ from the
-clock count of the captured words.
+error or a saturated span, N follows from the stamps as in section 8 and can
+differ from the clock count of the captured words.
 
 The following cases give a range error. I is taken modulo 2^42, and only a
 count that already gives a range error can wrap.
