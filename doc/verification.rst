@@ -651,7 +651,7 @@ sections and design-review findings that they show.
    * - ``review_abort_stalled_stream``
      - ABORT and FLUSH while TREADY is low and the stream holds the records
        of the running job, then a new job
-     - 6.5, 10
+     - 6.5, 11
    * - ``random_mix_1``, ``random_mix_2``, ``random_mix_3``
      - 160 to 240 random jobs each over 130,000 to 270,000 clocks on the
        linear table, all modes, polarities and ordinals 1 to 3, expiries and
