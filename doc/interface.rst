@@ -273,7 +273,8 @@ queue, take effect in the cycle after the access phase.
      - JOBS_DONE
      - RO
      - 0
-     - jobs ended since reset, wrapping
+     - jobs whose end token the statistics unit has taken since reset,
+       wrapping
    * - 0x040
      - JOB_CTRL
      - RW
@@ -340,7 +341,8 @@ PSTRB hold.
      - CAL_SWAP, exchange active and standby tables at the next job boundary
    * - STATUS
      - 0
-     - BUSY, a job has left the queue and not yet ended
+     - BUSY, a job has left the queue and its end token has not yet left the
+       sequencer
    * - STATUS
      - 1
      - WAIT_TRIG, the running job is ready and waits for its trigger
@@ -547,8 +549,11 @@ completes. After the last repetition, or when the job ends early, an end
 token follows the job's last measurement through the result path. A job that
 ends in cycle E sends its end token from the sequencer by cycle E+9 when it
 holds an assembler slot, or else in the first later cycle in which it holds
-one. When the end
-token has left the sequencer the lines return to calibration. The oscillator
+one. STATUS.BUSY falls in the cycle after the end token leaves the sequencer.
+JOBS_DONE counts the job, and JOB_DONE is raised, when the statistics unit
+takes the end token. A read in the cycle in which the first beat of the job's
+summary record is first offered on the stream, or later, sees both. When the end token has left the sequencer
+the lines return to calibration. The oscillator
 is then selected, the gates open, and the first hit follows a settling time of
 4 clocks.
 
