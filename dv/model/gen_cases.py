@@ -2913,6 +2913,683 @@ def case_arm_rise_after_capture(b):
     b.end = push + 200
 
 
+# ============================================================================
+# Register, interrupt and statistics corners
+# ============================================================================
+PROBE_ALL_REGISTERS = (tm.REG_ID, tm.REG_CTRL, tm.REG_CMD, tm.REG_STATUS, tm.REG_IRQ_EN, tm.REG_IRQ_STATUS,
+                       tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_MISSED_TRIG, tm.REG_PERIOD_FS,
+                       tm.REG_TAP_NOMINAL, tm.REG_CAL_HITS, tm.REG_JOBS_DONE, tm.REG_JOB_CTRL, tm.REG_JOB_START,
+                       tm.REG_JOB_STOP, tm.REG_JOB_REPS, tm.REG_JOB_TIMEOUT)
+PROBE_RW_REGISTERS = (tm.REG_CTRL, tm.REG_IRQ_EN, tm.REG_PERIOD_FS, tm.REG_TAP_NOMINAL, tm.REG_JOB_CTRL,
+                      tm.REG_JOB_START, tm.REG_JOB_STOP, tm.REG_JOB_REPS, tm.REG_JOB_TIMEOUT)
+PROBE_WAIT_JOB = dict(mode=2, start=START_CH, stop=STOP_CH, reps=2, timeout=100_000, trig=1)
+PERIOD_FS_MAX = 0xFFFFFFFF
+
+# The cycle in which an interrupt, a missed trigger or a job end reaches the
+# registers is left to the design, so checks keep these distances from them.
+PROBE_IRQ_GAP = 4
+PROBE_TRIGGER_GAP = 24
+PROBE_JOB_GAP = 150
+
+
+class ProbeBus:
+    """APB accesses one after the other, each taking a setup and an access cycle."""
+
+    def __init__(self, b, at=20):
+        self.b = b
+        self.at = at
+
+    def wait(self, cycles):
+        self.at += cycles
+
+    def until(self, at):
+        if at < self.at:
+            raise ValueError(f"{self.b.name}: cycle {at} is behind the APB cursor {self.at}")
+        self.at = at
+
+    def write(self, address, data):
+        self.b.write(self.at, address, data)
+        self.at += 2
+
+    def write_strb(self, address, data, strobe):
+        self.b.write_strb(self.at, address, data, strobe)
+        self.at += 2
+
+    def write_err(self, address, data):
+        self.b.write_err(self.at, address, data)
+        self.at += 2
+
+    def read(self, address, mask=0xFFFFFFFF):
+        self.b.read(self.at, address, mask)
+        self.at += 2
+
+    def read_err(self, address):
+        self.b.read_err(self.at, address)
+        self.at += 2
+
+    def irq(self):
+        self.wait(PROBE_IRQ_GAP)
+        self.b.irq(self.at)
+
+    def trigger(self):
+        self.b.trigger(self.at)
+        self.at += 1
+
+    def stage(self, **job):
+        for address, value in zip((tm.REG_JOB_CTRL, tm.REG_JOB_START, tm.REG_JOB_STOP, tm.REG_JOB_REPS,
+                                   tm.REG_JOB_TIMEOUT), push_words(**job)):
+            self.write(address, value)
+
+    def push(self, **job):
+        """Stage and push. Returns the cycle of the CMD access phase."""
+        self.stage(**job)
+        self.write(tm.REG_CMD, tm.CMD_PUSH)
+        return self.at - 1
+
+
+def probe_pairs(b, first, slot, intervals, start=START_CH, stop=STOP_CH, width=8.0):
+    """One pair a slot. A negative interval puts the stop first by that much."""
+    for index, interval in enumerate(intervals):
+        base = fs(first + slot * index + b.rng.uniform(0.1, 0.9))
+        lead = fs(-interval) if interval < 0 else 0
+        b.pulse(channel(stop), base + lead + fs(interval), fs(width))
+        b.pulse(channel(start), base + lead, fs(width))
+    return first + slot * len(intervals)
+
+
+def case_probe_regs_strobes(b):
+    # Reset values, the first access waiting in its access phase for PREADY
+    bus = ProbeBus(b, 9)
+    bus.read(tm.REG_ID)
+    bus.until(12)
+    for address in PROBE_ALL_REGISTERS[1:]:
+        bus.read(address)
+
+    # Byte lanes of every RW register
+    for address in PROBE_RW_REGISTERS:
+        bus.write(address, 0xA5C35A3C)
+        bus.read(address)
+        for data, strobe in ((0xFFFFFFFF, 0x1), (0xFFFFFFFF, 0x4), (0x00000000, 0x0), (0x00000000, 0xA),
+                             (0x12345678, 0x2), (0x87654321, 0x8)):
+            bus.write_strb(address, data, strobe)
+            bus.read(address)
+    bus.write(tm.REG_CTRL, 0)
+    bus.write(tm.REG_IRQ_EN, 0)
+    bus.write(tm.REG_PERIOD_FS, tm.PERIOD_FS_RESET)
+    bus.write(tm.REG_TAP_NOMINAL, tm.TAP_NOMINAL_RESET)
+
+    # Read-only registers ignore writes without an error
+    for address in (tm.REG_ID, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_JOBS_DONE):
+        bus.write(address, 0xFFFFFFFF)
+        bus.write_strb(address, 0x5A5A5A5A, 0x6)
+        bus.read(address)
+    bus.read(tm.REG_ERR_FLAGS)
+    bus.read(tm.REG_IRQ_STATUS)
+
+    # CMD lanes: a PUSH without lane 0 does nothing, reserved CMD bits neither
+    bus.stage(tag=0x5B, **PROBE_WAIT_JOB)
+    bus.write(tm.REG_CMD, 0xFFFFFFC0)
+    bus.write_strb(tm.REG_CMD, tm.CMD_PUSH | tm.CMD_CAL_START, 0xE)
+    bus.write_strb(tm.REG_CMD, 0xFFFFFFFF, 0x0)
+    bus.wait(30)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_CAL_HITS)
+    bus.write_strb(tm.REG_CMD, 0xFFFFFF00 | tm.CMD_PUSH, 0x1)
+    bus.read(tm.REG_CMD)
+    bus.wait(40)
+    bus.read(tm.REG_STATUS)
+    bus.write_strb(tm.REG_CMD, tm.CMD_ABORT | tm.CMD_ABORT << 8, 0xE)
+    bus.wait(20)
+    bus.read(tm.REG_STATUS)
+    bus.write_strb(tm.REG_CMD, 0x0000FF00 | tm.CMD_ABORT, 0x1)
+    bus.wait(PROBE_JOB_GAP)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_JOBS_DONE)
+
+    # One error of each kind that needs no measurement
+    bus.read_err(0x038)
+    bus.stage(tag=0x5C, **dict(PROBE_WAIT_JOB, reps=0))
+    bus.write_err(tm.REG_CMD, tm.CMD_PUSH)
+    bus.trigger()
+    bus.wait(PROBE_TRIGGER_GAP)
+    bus.stage(tag=0x5D, **dict(PROBE_WAIT_JOB, timeout=50))
+    bus.write(tm.REG_CMD, tm.CMD_PUSH)
+    bus.wait(PROBE_JOB_GAP)
+    bus.read(tm.REG_ERR_INFO)
+    bus.read(tm.REG_MISSED_TRIG)
+    bus.read(tm.REG_JOBS_DONE)
+
+    # ERR_FLAGS clears only in strobed lanes
+    bus.read(tm.REG_ERR_FLAGS)
+    for data, strobe in ((0x00000F02, 0x0), (0xFFFFFFFF, 0x1), (0x00000500, 0xD), (0x00000500, 0x2),
+                         (0xFFFFF0FF, 0xF)):
+        bus.write_strb(tm.REG_ERR_FLAGS, data, strobe)
+        bus.read(tm.REG_ERR_FLAGS)
+
+    # IRQ_STATUS clears only in strobed lanes and only its own bits
+    bus.read(tm.REG_IRQ_STATUS)
+    bus.irq()
+    for data, strobe in ((0x0000003F, 0xE), (0xFFFFFFC0, 0xF), (0x00000008, 0xF)):
+        bus.write_strb(tm.REG_IRQ_STATUS, data, strobe)
+        bus.read(tm.REG_IRQ_STATUS)
+
+    # irq_o follows IRQ_STATUS and IRQ_EN bit by bit
+    for enable, strobe in ((0x08, 0xF), (0x04, 0xF), (0x20, 0xF), (0x10, 0xF), (0x3F, 0xE), (0xFFFFFFC0, 0xF),
+                           (0x01, 0x1), (0x02, 0x1)):
+        bus.write_strb(tm.REG_IRQ_EN, enable, strobe)
+        bus.irq()
+        bus.read(tm.REG_IRQ_EN)
+    bus.write(tm.REG_IRQ_STATUS, 0x01)
+    bus.irq()
+    bus.write(tm.REG_IRQ_STATUS, 0x02)
+    bus.irq()
+    bus.read(tm.REG_IRQ_STATUS)
+    bus.write(tm.REG_IRQ_EN, 0x3F)
+    bus.irq()
+
+    # ERR_INFO and MISSED_TRIG clear on any write, with no strobe at all
+    bus.write_strb(tm.REG_ERR_INFO, 0x00000000, 0x0)
+    bus.read(tm.REG_ERR_INFO)
+    bus.write_strb(tm.REG_MISSED_TRIG, 0x00000000, 0x0)
+    bus.read(tm.REG_MISSED_TRIG)
+    bus.trigger()
+    bus.wait(PROBE_TRIGGER_GAP)
+    bus.read(tm.REG_ERR_INFO)
+    bus.read(tm.REG_MISSED_TRIG)
+    bus.irq()
+
+    # Every register written away from its reset value, then a main reset
+    for address in PROBE_RW_REGISTERS:
+        bus.write(address, 0xFFFFFFFF)
+    bus.read_err(0x03C)
+    bus.wait(10)
+    b.reset(bus.at, "main", 5)
+    bus.wait(2)
+    for address in PROBE_ALL_REGISTERS:
+        bus.read(address)
+    bus.irq()
+    b.end = bus.at + 100
+
+
+def case_probe_regs_bad_access(b):
+    bus = ProbeBus(b)
+    b.write(20, tm.REG_IRQ_EN, 0x08)
+    bus.wait(2)
+    bus.trigger()
+    bus.wait(PROBE_TRIGGER_GAP)
+    bus.stage(tag=0x5E, **PROBE_WAIT_JOB)
+
+    # Unmapped, aliased and misaligned reads
+    for address in (0x038, 0x05C, 0x060, 0x07C, 0x080, 0x0FC, 0x3FC, 0x400, 0x800, 0xC00, 0x80C, 0x440,
+                    0x002, 0x015, 0x04E):
+        bus.read_err(address)
+    bus.read(tm.REG_ERR_INFO)
+    bus.irq()
+
+    # Writes that end with PSLVERR change nothing, not even through an alias
+    for address in (0x009, 0x00A, 0x00B, 0x408, 0x808, 0xC08):
+        bus.write_err(address, tm.CMD_PUSH | tm.CMD_CAL_START)
+    for address in (0x025, 0x027, 0x424, 0x824, 0xC24):
+        bus.write_err(address, 0x12345678)
+    for address in (0x041, 0x440, 0x840):
+        bus.write_err(address, 0xFFFFFFFF)
+    bus.write_err(0x820, 0)
+    bus.write_err(0x021, 0)
+    bus.write_err(0x81C, 0xFFFFFFFF)
+    bus.write_err(0x01D, 0xFFFFFFFF)
+    bus.write_err(0x414, 0xFFFFFFFF)
+    bus.write_err(0x016, 0xFFFFFFFF)
+    bus.write_err(0x410, 0xFFFFFFFF)
+    bus.wait(20)
+    for address in (tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_PERIOD_FS, tm.REG_JOB_CTRL, tm.REG_MISSED_TRIG,
+                    tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS, tm.REG_IRQ_EN, tm.REG_ERR_INFO, tm.REG_JOBS_DONE):
+        bus.read(address)
+    bus.irq()
+
+    # Writes to read-only registers end without PSLVERR and record nothing
+    bus.write(tm.REG_ERR_INFO, 0)
+    bus.write(tm.REG_IRQ_STATUS, 0xFF)
+    bus.irq()
+    for address in (tm.REG_ID, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_JOBS_DONE):
+        bus.write(address, 0)
+    bus.read(tm.REG_ERR_INFO)
+    bus.read(tm.REG_IRQ_STATUS)
+    bus.irq()
+    b.end = bus.at + 100
+
+
+def case_probe_regs_refused_cmd(b):
+    # CMD actions and APB errors take effect in the cycle after the access
+    # phase, so the read that follows at once already sees them.
+    bus = ProbeBus(b)
+    bus.write(tm.REG_IRQ_EN, 0)
+
+    # One job waits for its trigger and eight fill the queue
+    bus.push(tag=0x60, **PROBE_WAIT_JOB)
+    bus.wait(30)
+    for tag in range(0x61, 0x69):
+        bus.push(tag=tag, **PROBE_WAIT_JOB)
+        bus.read(tm.REG_STATUS)
+
+    # Refused pushes to the full queue leave the rest of the write undone.
+    # The staged descriptor is also invalid. ERR_INFO names the queue-full
+    # error, and ERR_FLAGS bit 8 is not compared because the specification
+    # does not say whether the bad descriptor is recorded as well.
+    bus.stage(tag=0x69, **dict(PROBE_WAIT_JOB, reps=0))
+    bus.write_err(tm.REG_CMD, tm.CMD_PUSH | tm.CMD_FLUSH)
+    bus.read(tm.REG_ERR_INFO)
+    bus.read(tm.REG_ERR_FLAGS, 0xFFFFFEFF)
+    bus.read(tm.REG_IRQ_STATUS)
+    bus.read(tm.REG_STATUS)
+    for command in (tm.CMD_ABORT, tm.CMD_CAL_START, tm.CMD_ABORT | tm.CMD_FLUSH):
+        bus.write_err(tm.REG_CMD, tm.CMD_PUSH | command)
+        bus.read(tm.REG_STATUS)
+    bus.wait(10)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_CAL_HITS)
+
+    # Refused pushes of invalid descriptors with a queue that has room
+    bus.write(tm.REG_CMD, tm.CMD_FLUSH)
+    bus.read(tm.REG_STATUS)
+    bus.push(tag=0x6A, **PROBE_WAIT_JOB)
+    bus.read(tm.REG_STATUS)
+    bus.push(tag=0x6B, **PROBE_WAIT_JOB)
+    bus.read(tm.REG_STATUS)
+    bus.write(tm.REG_ERR_INFO, 0)
+    invalid = (dict(reps=0), dict(timeout=0), dict(mode=7), dict(hist_shift=48), dict(start=(1, 0, 0, 0)),
+               dict(stop=(4, 1, 0, 0)))
+    commands = (tm.CMD_ABORT, tm.CMD_FLUSH, tm.CMD_CAL_START, tm.CMD_ABORT | tm.CMD_FLUSH,
+                tm.CMD_CAL_START | tm.CMD_CAL_STOP, tm.CMD_FLUSH | tm.CMD_CAL_START)
+    for tag, (change, command) in enumerate(zip(invalid, commands), 0x6C):
+        bus.stage(tag=tag, **dict(PROBE_WAIT_JOB, **change))
+        bus.write_err(tm.REG_CMD, tm.CMD_PUSH | command)
+        bus.read(tm.REG_STATUS)
+        bus.read(tm.REG_ERR_INFO)
+    bus.wait(10)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_CAL_HITS)
+    bus.read(tm.REG_ERR_FLAGS)
+
+    # ABORT and FLUSH together end the waiting job and drop both queued jobs.
+    # The read of STATUS in the cycle after the abort is in probe_regs_busy_end.
+    bus.write(tm.REG_CMD, tm.CMD_ABORT | tm.CMD_FLUSH)
+    bus.wait(PROBE_JOB_GAP)
+    for address in (tm.REG_STATUS, tm.REG_JOBS_DONE, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS):
+        bus.read(address)
+    b.end = bus.at + 100
+
+
+def case_probe_regs_missed_sat(b):
+    # Triggers every second cycle, so each is a pulse of its own
+    bus = ProbeBus(b)
+    bus.write(tm.REG_IRQ_EN, 0x10)
+    bus.irq()
+
+    def triggers(count):
+        for _ in range(count):
+            bus.trigger()
+            bus.wait(1)
+        bus.wait(PROBE_TRIGGER_GAP)
+
+    triggers(65_533)
+    bus.read(tm.REG_MISSED_TRIG)
+    triggers(1)
+    bus.read(tm.REG_MISSED_TRIG)
+    triggers(1)
+    bus.read(tm.REG_MISSED_TRIG)
+    triggers(3)
+    for address in (tm.REG_MISSED_TRIG, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS):
+        bus.read(address)
+    bus.irq()
+    bus.write(tm.REG_MISSED_TRIG, 0xFFFFFFFF)
+    bus.read(tm.REG_MISSED_TRIG)
+    triggers(1)
+    bus.read(tm.REG_MISSED_TRIG)
+    b.end = bus.at + 100
+
+
+def case_probe_regs_stats_wide(b):
+    # The largest PERIOD_FS makes every value about 2^32 times its interval in
+    # clocks, so the sums of d and of d squared need their upper beats.
+    b.write(20, tm.REG_PERIOD_FS, PERIOD_FS_MAX)
+    job = dict(mode=0, start=(0, 0, 0, 1), stop=(0, 1, 0, 1), lead=255, timeout=3000)
+    start, stop = job["start"], job["stop"]
+
+    # Rep 1 is out of the 8-bit range, so x0 is rep 2
+    intervals = [300.4, 250.6, -250.3, 0.37, -0.55, 249.2, -1.2, 120.5, -130.25, 3.3, -252.6, 200.0]
+    b.push(30, reps=len(intervals), tag=0x71, hist_shift=36, **job)
+    last = probe_pairs(b, 100, 700, intervals, start=start, stop=stop)
+
+    # No valid measurement at all
+    b.push(last + 100, reps=3, tag=0x72, report=0, **job)
+    last = probe_pairs(b, last + 200, 700, [260.2, 270.8, 281.5], start=start, stop=stop)
+
+    # A negative x0 followed by large positive values, and a single repetition
+    intervals = [-230.7, 240.2, -0.4, 251.9]
+    b.push(last + 100, reps=len(intervals), tag=0x73, hist_shift=35, **job)
+    last = probe_pairs(b, last + 200, 700, intervals, start=start, stop=stop)
+    b.push(last + 100, reps=1, tag=0x74, hist_shift=47, **job)
+    last = probe_pairs(b, last + 200, 700, [-251.3], start=start, stop=stop)
+
+    # Deviations of about 2^41 at small shifts land in the end bins
+    for tag, shift in ((0x76, 0), (0x77, 20)):
+        b.push(last + 100, reps=4, tag=tag, hist_shift=shift, **job)
+        last = probe_pairs(b, last + 200, 700, [250.2, -250.7, 3.1, -2.6], start=start, stop=stop)
+    b.read(last + 200, tm.REG_ERR_INFO)
+    b.end = last + 300
+
+
+def case_probe_regs_value_limit(b):
+    # With the largest PERIOD_FS a value fits the 48-bit field up to about
+    # 32,768 clocks, so a 16-bit coarse counter reaches both ends of it.
+    b.write(20, tm.REG_PERIOD_FS, PERIOD_FS_MAX)
+    intervals = [32767.3, 32768.0 - 0.04, -32767.6, 32768.0 + 0.04, -32768.0 + 0.04, 1.3, -32768.0 - 0.04,
+                 32768.4, -32768.5, 32769.6, -0.8, 32767.95, -32767.95]
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=len(intervals), lead=33_000, timeout=70_000, tag=0x75,
+           hist_shift=47)
+    last = probe_pairs(b, 100, 33_000, intervals)
+
+    # Deviations of about 2^48 at HIST_SHIFT 1 land in the end bins
+    b.push(last + 100, mode=2, start=START_CH, stop=STOP_CH, reps=3, lead=33_000, timeout=70_000, tag=0x76,
+           hist_shift=1)
+    last = probe_pairs(b, last + 200, 33_000, [-32767.2, 32767.4, 0.6])
+    b.read(last + 200, tm.REG_ERR_INFO)
+    b.end = last + 300
+
+
+def case_probe_regs_hist_shifts(b):
+    # One job per HIST_SHIFT. PERIOD_FS scales the values so that the spread
+    # of d is near 2^(HIST_SHIFT+5), and the first pairs straddle x0 so that
+    # small negative deviations meet the arithmetic shift.
+    at = 30
+    for shift in range(48):
+        period = min(max(1, round(2 ** (shift + 5) / 44)), PERIOD_FS_MAX)
+        b.write(at, tm.REG_PERIOD_FS, period)
+        intervals = [10.3, 10.1, 10.5] + list(b.rng.uniform(-3.0, 40.0, 5))
+        b.push(at + 10, mode=2, start=START_CH, stop=STOP_CH, reps=len(intervals), lead=8, tag=0x80 + shift,
+               report=shift % 2, hist_shift=shift)
+        last = probe_pairs(b, at + 100, 60, intervals)
+        at = last + 100
+    b.end = at + 200
+
+
+def case_probe_regs_fs_ties(b):
+    # PERIOD_FS of 2^15 and 6.5·2^16 make every odd interval in 2^-16 T land
+    # exactly half-way between two femtosecond values, on both signs.
+    job = dict(mode=0, start=(0, 0, 0, 1), stop=(0, 1, 0, 1), lead=8, hist_shift=4)
+    start, stop = job["start"], job["stop"]
+    at = 30
+    for tag, period in ((0x90, 1 << 15), (0x91, 13 << 15)):
+        b.write(at, tm.REG_PERIOD_FS, period)
+        intervals = list(b.rng.uniform(-3.0, 3.0, 24))
+        b.push(at + 10, reps=len(intervals), tag=tag, **job)
+        at = probe_pairs(b, at + 100, 40, intervals, start=start, stop=stop) + 100
+
+    # High time and period of the ratio modes round the same way
+    b.write(at, tm.REG_PERIOD_FS, 1 << 15)
+    for tag, mode in ((0x92, 5), (0x93, 6)):
+        ch = (5, 0, 0, 1)
+        b.push(at + 10, mode=mode, start=ch, reps=8, tag=tag)
+        at = ratio_waveform(b, channel(ch), at + 100.37, 18) + 100
+    b.end = at + 200
+
+
+def case_probe_regs_record_codes(b):
+    b.write(20, tm.REG_IRQ_EN, 0x07)
+
+    def check(at, clear):
+        b.read(at, tm.REG_ERR_INFO)
+        b.read(at, tm.REG_IRQ_STATUS)
+        b.read(at, tm.REG_ERR_FLAGS)
+        b.irq(at + 8)
+        if clear:
+            b.write(at + 10, tm.REG_ERR_INFO, 0)
+            b.write(at + 10, tm.REG_IRQ_STATUS, 0x3F)
+            b.write(at + 10, tm.REG_ERR_FLAGS, 0xFFF)
+        return at + 40
+
+    # Duty cycle whose second repetition misses its period edge (line 2)
+    ch = (5, 0, 0, 1)
+    b.push(30, mode=5, start=ch, reps=3, timeout=300, tag=0xA1)
+    ratio_waveform(b, channel(ch), 100.45, 3)
+    at = check(700, True)
+
+    # Frequency of falling edges whose second repetition misses line 1
+    ch = (6, 1, 1, 1)
+    b.pin(channel(ch), fs(20.5), 1)
+    b.push(at, mode=6, start=ch, reps=2, timeout=300, tag=0xA2)
+    time = fs(at + 100.7)
+    for width in (12.0, 13.0):
+        b.pin(channel(ch), time, 0)
+        b.pin(channel(ch), time + fs(width), 1)
+        time += fs(width + 14.0)
+    b.pin(channel(ch), time, 0)
+    at = check(at + 600, True)
+
+    # Pulse width with one range error in repetition 2, ending with code 0
+    ch = (3, 0, 0, 1)
+    b.push(at, mode=3, start=ch, stop=(3, 0, 1, 1), reps=3, timeout=1000, tag=0xA3)
+    time = at + 100
+    for width in (20.3, 300.6, 14.2):
+        b.pulse(channel(ch), fs(time + 0.45), fs(width))
+        time += int(width) + 60
+    at = check(time + PROBE_JOB_GAP, False)
+
+    # Period job with TRIG_WAIT and no trigger, ERR_INFO keeps the range error
+    b.push(at, mode=4, start=(2, 1, 0, 1), stop=(2, 1, 0, 1), reps=2, timeout=200, trig=1, tag=0xA4)
+    at = check(at + 400, True)
+
+    # Fall-time job without records, aborted after two measurements
+    for pin in (0, 1):
+        b.pin(pin + 8, fs(at + 0.5), 1)
+    b.push(at + 10, mode=1, start=(4, 1, 1, 1), stop=(4, 0, 1, 1), reps=4, report=0, tag=0xA5, timeout=2000)
+    for index in range(2):
+        t_start = fs(at + 100 + 60 * index + 0.3)
+        b.pulse(9, t_start, fs(8.0), invert=1)
+        b.pulse(8, t_start + fs(2.6), fs(8.0), invert=1)
+    b.write(at + 250, tm.REG_CMD, tm.CMD_ABORT)
+    at = check(at + 250 + PROBE_JOB_GAP, False)
+    b.read(at, tm.REG_JOBS_DONE)
+    b.end = at + 100
+
+
+
+def case_probe_regs_code_flags(b, profiles):
+    # Lines 0 and 1 are 2,560 ps long, shorter than the period, so an edge
+    # that arrives within 218 ps after a clock edge sets tap 255 (an overrun)
+    # and flags a code error without any random resolution. TAP_NOMINAL
+    # matches the 10 ps taps, so the slip rules see the true phase.
+    b.taps = [[10_000] * 256, [10_000] * 256, list(profiles[2])]
+    b.write(20, tm.REG_TAP_NOMINAL, 60_398)
+    b.write(20, tm.REG_IRQ_EN, 0x04)
+
+    # Start phase and stop phase after a clock edge, interval in clocks.
+    # Repetition 1 overruns, so x0 is a code-flagged value. Repetition 8
+    # overruns and is out of range, so it counts in both.
+    reps = [(0.03, 0.5, 7.4), (0.4, 0.6, 5.2), (0.05, 0.45, 3.6), (0.3, 0.02, 9.7), (0.06, 0.04, 4.0),
+            (0.7, 0.3, 12.6), (0.5, 0.5, 6.0), (0.04, 0.5, 300.5), (0.2, 0.8, 2.6), (0.02, 0.5, 8.5)]
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=len(reps), timeout=1000, tag=0xB1, hist_shift=10)
+    base = 100
+    for phase, stop_phase, clocks in reps:
+        t_start = fs(base + phase)
+        b.pulse(channel(START_CH), t_start, fs(8.0))
+        b.pulse(channel(STOP_CH), fs(base + int(clocks) + stop_phase), fs(8.0))
+        base += int(clocks) + 60
+    b.read(base + PROBE_JOB_GAP, tm.REG_ERR_INFO)
+    b.read(base + PROBE_JOB_GAP, tm.REG_ERR_FLAGS)
+    b.read(base + PROBE_JOB_GAP, tm.REG_IRQ_STATUS)
+    b.irq(base + PROBE_JOB_GAP + 10)
+
+    # Duty cycle whose fall (line 1) overruns every second repetition
+    at = base + PROBE_JOB_GAP + 20
+    ch = (5, 0, 0, 1)
+    b.push(at, mode=5, start=ch, reps=4, tag=0xB2)
+    time = at + 100
+    for index in range(10):
+        b.pin(channel(ch), fs(time + 0.4), 1)
+        b.pin(channel(ch), fs(time + (12.03 if index % 4 == 2 else 12.7)), 0)
+        time += 26
+
+    # The same overruns without measurement records
+    at = time + 100
+    b.push(at, mode=2, start=START_CH, stop=STOP_CH, reps=4, tag=0xB3, report=0)
+    base = at + 100
+    for phase in (0.04, 0.5, 0.03, 0.07):
+        b.pulse(channel(START_CH), fs(base + phase), fs(8.0))
+        b.pulse(channel(STOP_CH), fs(base + 5.5), fs(8.0))
+        base += 60
+    b.read(base + PROBE_JOB_GAP, tm.REG_ERR_FLAGS)
+    b.end = base + PROBE_JOB_GAP + 100
+
+
+def case_probe_regs_field_limits(b):
+    # Descriptor fields at their largest values: channel 15, ordinal 15 on
+    # both edges, TAG 0xFF, LEAD 65,535 and TIMEOUT 2^32 - 1
+    start = (7, 1, 1, 15)
+    stop = (0, 0, 0, 15)
+    b.pin(channel(start), fs(20.5), 1)
+    b.push(30, mode=2, start=start, stop=stop, reps=2, lead=0xFFFF, timeout=0xFFFFFFFF, tag=0xFF,
+           hist_shift=13)
+    for index in range(34):
+        t_start = fs(100 + 20 * index + 0.35)
+        b.pin(channel(start), t_start, 0)
+        b.pin(channel(start), t_start + fs(8.0), 1)
+        b.pulse(channel(stop), t_start + fs(5.3) + 1_000 * index, fs(8.0))
+    at = 100 + 20 * 34 + 100
+
+    # Timeouts with the top bit set never expire before the edges come
+    for tag, timeout in ((0xFE, 0x80000000), (0xFD, 0xFFFFFFFF)):
+        release = trigger_job(b, at + 100, mode=2, start=START_CH, stop=STOP_CH, reps=1, timeout=timeout,
+                              tag=tag)
+        b.pulse(channel(START_CH), fs(release + 300.4), fs(8.0))
+        b.pulse(channel(STOP_CH), fs(release + 304.9), fs(8.0))
+        at = release + 500
+    b.push(at, mode=3, start=(6, 0, 0, 1), stop=(6, 0, 1, 1), reps=2, timeout=0x80000001, tag=0xFC)
+    for index in range(2):
+        b.pulse(channel((6, 0, 0, 1)), fs(at + 400.6 + 40 * index), fs(10.2))
+    b.read(at + 700, tm.REG_STATUS)
+    b.read(at + 700, tm.REG_JOBS_DONE)
+    b.read(at + 700, tm.REG_ERR_FLAGS)
+    b.end = at + 800
+
+
+def case_probe_regs_busy_end(b):
+    # A job that completes in cycle E has ended when the read with its access
+    # phase in E+1 returns STATUS, and JOBS_DONE counts it from then on.
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=1, tag=0xC1)
+    b.pulse(channel(START_CH), fs(100.4), fs(8.0))
+    b.pulse(channel(STOP_CH), fs(105.7), fs(8.0))
+    end = 107
+    b.read(end, tm.REG_STATUS)
+    b.read(end, tm.REG_JOBS_DONE)
+    b.read(end + 60, tm.REG_STATUS)
+    b.read(end + 60, tm.REG_JOBS_DONE)
+
+    # An abort acts in the cycle after its access phase, so the read that
+    # follows at once sees the trigger-waiting job ended and the queue empty
+    bus = ProbeBus(b, 300)
+    for tag in (0xC2, 0xC3, 0xC4):
+        bus.push(tag=tag, **PROBE_WAIT_JOB)
+    bus.wait(30)
+    bus.read(tm.REG_STATUS)
+    bus.write(tm.REG_CMD, tm.CMD_ABORT | tm.CMD_FLUSH)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_JOBS_DONE)
+    bus.wait(PROBE_JOB_GAP)
+    bus.read(tm.REG_STATUS)
+    bus.read(tm.REG_JOBS_DONE)
+    b.end = bus.at + 100
+
+
+def case_probe_regs_tap_nominal(b):
+    # TAP_NOMINAL at 2^17 and at its largest value gives linear centers of up
+    # to 18 bits, about four periods. The slip rules still see the true phase
+    # when every edge lies within 0.1 T after or before a clock edge, because
+    # the fine time is then below T/2 or at least 7T/8 on either scale.
+    at = 30
+    for tag, nominal in ((0xB5, 1 << 17), (0xB6, 0x3FFFF)):
+        b.write(at, tm.REG_TAP_NOMINAL, nominal)
+        b.push(at + 10, mode=2, start=START_CH, stop=STOP_CH, reps=16, lead=4, tag=tag, hist_shift=16)
+        base = at + 100
+        for index in range(16):
+            start_phase = b.rng.uniform(0.02, 0.1) if index % 2 else b.rng.uniform(0.9, 0.98)
+            stop_phase = b.rng.uniform(0.02, 0.1) if index % 4 < 2 else b.rng.uniform(0.9, 0.98)
+            clocks = int(b.rng.integers(-2, 30)) if index % 5 else 0
+            t_start = fs(base + 3 + start_phase)
+            t_stop = fs(base + 3 + clocks + stop_phase)
+            b.pulse(channel(START_CH), t_start, fs(8.0))
+            b.pulse(channel(STOP_CH), t_stop, fs(8.0))
+            base += 60
+        at = base + 100
+    b.write(at, tm.REG_TAP_NOMINAL, tm.TAP_NOMINAL_RESET)
+    b.end = at + 100
+
+
+def case_probe_regs_rep_fields(b):
+    # Repetition numbers above 255 in ERR_INFO and in the summary. Pair 290
+    # is 260 clocks long, a range error at the 8-bit coarse width.
+    b.write(20, tm.REG_IRQ_EN, 0x06)
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=1000, timeout=1000, tag=0xB8, report=0,
+           hist_shift=8)
+    time = 100
+    for index in range(1, 361):
+        t_start = fs(time + 0.29)
+        clocks = 260 if index == 290 else 2
+        b.pulse(channel(START_CH), t_start, fs(8.0))
+        b.pulse(channel(STOP_CH), t_start + fs(clocks) + 432_100, fs(8.0))
+        time += 20 + (clocks if index == 290 else 0)
+    b.read(time - 60, tm.REG_ERR_INFO)
+    b.write(time - 50, tm.REG_ERR_INFO, 0)
+
+    # The abort lands between two repetitions, well after the last pair
+    b.write(time + 100, tm.REG_CMD, tm.CMD_ABORT)
+    b.read(time + 100 + PROBE_JOB_GAP, tm.REG_ERR_INFO)
+    b.read(time + 100 + PROBE_JOB_GAP, tm.REG_IRQ_STATUS)
+    b.end = time + 400
+
+
+def case_probe_regs_err_order(b):
+    # A job error that follows a flagged measurement within a few clocks is
+    # recorded after it, because ERR_INFO is updated in result order. The
+    # first repetition of each job has a range error and completes in cycle
+    # c. The pulse-width job is aborted in c+3.
+    b.write(20, tm.REG_IRQ_EN, 0x06)
+
+    def check(at):
+        b.read(at, tm.REG_ERR_INFO)
+        b.read(at, tm.REG_ERR_FLAGS)
+        b.read(at, tm.REG_IRQ_STATUS)
+        b.write(at + 10, tm.REG_ERR_INFO, 0)
+        b.write(at + 10, tm.REG_ERR_FLAGS, 0xFFF)
+        b.write(at + 10, tm.REG_IRQ_STATUS, 0x3F)
+        return at + 40
+
+    b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=3, tag=0xB9)
+    b.pulse(channel(START_CH), fs(130.4), fs(8.0))
+    b.pulse(channel(STOP_CH), fs(390.5), fs(8.0))
+    b.write(393, tm.REG_CMD, tm.CMD_ABORT)
+    at = check(392 + PROBE_JOB_GAP)
+
+    # With PERIOD_FS at zero every duty and frequency has a zero period, a
+    # range error. A triggered job arms in a known cycle a, its first
+    # repetition completes near a+25 and the second expires 31 clocks later
+    # (TIMEOUT 30), or it is aborted in c+3. The jobs are pushed late because
+    # the trigger wait has the same timeout.
+    b.write(at, tm.REG_PERIOD_FS, 0)
+    ch = (5, 0, 0, 1)
+    for tag, mode, abort in ((0xBA, 5, False), (0xBB, 6, False), (0xBC, 5, True)):
+        release = trigger_job(b, at + 100, ahead=30, mode=mode, start=ch, reps=3, timeout=30, tag=tag)
+        arm = release - 1
+        b.pulse(channel(ch), fs(arm + 5.4), fs(8.6))
+        b.pulse(channel(ch), fs(arm + 23.4), fs(8.6))
+        complete = int(arm + 23.4) + 2
+        if abort:
+            b.write(complete + 1, tm.REG_CMD, tm.CMD_ABORT)
+        at = check(complete + PROBE_JOB_GAP)
+    b.write(at, tm.REG_PERIOD_FS, tm.PERIOD_FS_RESET)
+    b.end = at + 100
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -3011,8 +3688,32 @@ def case_list(profiles):
          lambda b: case_random_window(b, 223, 20_000, -120_000, 300)),
         ("arm_rise_after_capture", "rise of the last capture seen in the next arm cycle, offset +280 ps",
          case_arm_rise_after_capture),
+        ("probe_regs_strobes", "reset values, byte strobes, W1C lanes and irq_o", case_probe_regs_strobes),
+        ("probe_regs_bad_access", "unmapped, aliased and misaligned accesses change nothing",
+         case_probe_regs_bad_access),
+        ("probe_regs_refused_cmd", "refused pushes leave the rest of their CMD write undone",
+         case_probe_regs_refused_cmd),
+        ("probe_regs_missed_sat", "MISSED_TRIG saturating at 65,535", case_probe_regs_missed_sat),
+        ("probe_regs_stats_wide", "statistics at the largest PERIOD_FS, invalid first measurement",
+         case_probe_regs_stats_wide),
+        ("probe_regs_value_limit", "values at both ends of the 48-bit field", case_probe_regs_value_limit),
+        ("probe_regs_hist_shifts", "one job for every HIST_SHIFT from 0 to 47", case_probe_regs_hist_shifts),
+        ("probe_regs_fs_ties", "femtosecond values exactly half-way, both signs", case_probe_regs_fs_ties),
+        ("probe_regs_record_codes", "end codes, EDGE fields and ERR_INFO of every job error",
+         case_probe_regs_record_codes),
+        ("probe_regs_code_flags", "overruns on a line shorter than the period, code counts",
+         lambda b: case_probe_regs_code_flags(b, profiles)),
+        ("probe_regs_tap_nominal", "linear centers of 18 bits at the largest TAP_NOMINAL",
+         case_probe_regs_tap_nominal),
+        ("probe_regs_rep_fields", "repetition numbers above 255 in ERR_INFO and the summary",
+         case_probe_regs_rep_fields),
+        ("probe_regs_err_order", "job error a few clocks after a flagged measurement, ERR_INFO order",
+         case_probe_regs_err_order),
+        ("probe_regs_busy_end", "STATUS and JOBS_DONE in the cycle after a job ends", case_probe_regs_busy_end),
+        ("probe_regs_field_limits", "channel 15, ordinal 15, TAG 0xFF, LEAD and TIMEOUT at their largest",
+         case_probe_regs_field_limits),
     ]
-    builds = {"random_linear": (10, 16)}
+    builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
         builder = Builder(name, title, builds.get(name, (8, 16)), seed)
         function(builder)
