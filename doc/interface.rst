@@ -470,7 +470,8 @@ the staged descriptor is invalid (bad-descriptor error), and the whole CMD
 write then has no effect. A descriptor is invalid when MODE is 7, REPS is 0,
 TIMEOUT is 0, HIST_SHIFT is above 47, the start ORDINAL is 0, or the stop
 ORDINAL is 0 in a mode that uses it. A push to a full queue records a
-queue-full error even when the staged descriptor is also invalid.
+queue-full error and no bad-descriptor error, even when the staged descriptor
+is also invalid.
 
 6. Jobs
 =======
