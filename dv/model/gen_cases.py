@@ -3724,13 +3724,12 @@ def case_probe_regs_refused_cmd(b):
         bus.read(tm.REG_STATUS)
 
     # Refused pushes to the full queue leave the rest of the write undone.
-    # The staged descriptor is also invalid. ERR_INFO names the queue-full
-    # error, and ERR_FLAGS bit 8 is not compared because the specification
-    # does not say whether the bad descriptor is recorded as well.
+    # The staged descriptor is also invalid, and only the queue-full error is
+    # recorded.
     bus.stage(tag=0x69, **dict(PROBE_WAIT_JOB, reps=0))
     bus.write_err(tm.REG_CMD, tm.CMD_PUSH | tm.CMD_FLUSH)
     bus.read(tm.REG_ERR_INFO)
-    bus.read(tm.REG_ERR_FLAGS, 0xFFFFFEFF)
+    bus.read(tm.REG_ERR_FLAGS)
     bus.read(tm.REG_IRQ_STATUS)
     bus.read(tm.REG_STATUS)
     for command in (tm.CMD_ABORT, tm.CMD_CAL_START, tm.CMD_ABORT | tm.CMD_FLUSH):
