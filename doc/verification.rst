@@ -148,6 +148,30 @@ with an error when a case has a warning that it does not declare as intended.
      - 8 clocks
    * - end of collection to a finished calibration
      - 300 clocks, 800 with CAL_REPORT
+   * - end of a job in cycle E to STATUS.BUSY reading zero
+     - E+2 in the cases, either value in the window
+   * - result in cycle E to JOBS_DONE, JOB_DONE, JOB_ERR, MEAS_ERR and
+       ERR_INFO
+     - seen from E+2 in the cases, either value in the window
+
+The last two rows are bounded by the specification only through the stream,
+so reads are checked against a window. A job that ends in cycle E, or a
+flagged measurement completed in cycle E, reaches the statistics unit in a
+later cycle and in result order, and a read from the cycle in which the first
+beat of its record is offered must see the change. The record is the
+measurement record of a flagged measurement with REPORT, and the job's summary
+otherwise. The model keeps every register state that some order of the pending
+events and the other register actions can give, and drops the states that a
+read or ``irq_o`` sample of the run rules out. A clear written before an event
+lands thus does not clear it, and ERR_INFO keeps the first error in the order
+taken. STATUS.BUSY reads one in E+1 and zero from the cycle of the summary's
+first beat. When the stream was always ready and held no other record between
+the job leaving the queue and E+10, the job holds an assembler slot, and BUSY
+also reads zero from E+10. The case files hold the values of the earliest
+events, and the checker accepts another value that a state in the window
+gives. The testbench logs the cycle in which a beat is accepted, so under
+backpressure a window closes at acceptance instead of at the first offer.
+ERR_FLAGS bits of job and measurement errors are set in cycle E.
 
 The model does not model the statistics banks, the assembler slots or the
 stream timing. A job that waits for a free bank, and a repetition that waits
@@ -372,7 +396,9 @@ The testbench reports an error for a wrong APB response or ``irq_o`` value, a
 wait state from the fourth full cycle after a main reset release, a beat that is
 dropped or changed before it is accepted, a case line that is not understood
 and a build that does not match the case. A watchdog error ends the run when
-the clock passes the end cycle by 1,000 cycles.
+the clock passes the end cycle by 1,000 cycles. A read value or ``irq_o``
+value that differs from the case is judged again by the checker, which accepts
+it when the window of a statistics event allows it (section 2.3).
 
 3.5 Running the Cases
 ---------------------
@@ -382,9 +408,11 @@ The runner builds one simulator for each pair of build parameters into
 ``build/top_<COARSE_W>_<HITS>``, runs the cases in parallel with the seed of
 the random initial state taken from ``SEED``, and compares every output with
 ``dv/model/check.py``. A case passes when the simulator exits without an
-assertion failure, the output has no error line and ends with ``done``, and
-the checker accepts the records. A timeout of 300 s, a missing output and a
-missing checker are failures. A case listed in
+assertion failure, the output has no error line other than a read or ``irq_o``
+value and ends with ``done``, and the checker accepts the records, the read
+values and the ``irq_o`` samples. The checker also gives the number of reads
+and samples that fell in a statistics event window. A timeout of 300 s, a
+missing output and a missing checker are failures. A case listed in
 ``dv/tests/known_issues.txt`` that fails is reported as XFAIL, and one that
 passes as XPASS. The last line gives the number of passed and failed cases,
 and the runner exits with 1 when any case failed.

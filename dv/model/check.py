@@ -11,7 +11,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import tmu_records as rec  # noqa: E402
-from tmu_case import read_case, read_output, split_records  # noqa: E402
+from tmu_case import READ_ERROR, irq_mismatches, read_case, read_output, split_records  # noqa: E402
 from tmu_model import predict  # noqa: E402
 
 OPTIONS = {"meta-both", "meta-bubble"}
@@ -161,6 +161,64 @@ def check_read_cycles(case, model, out):
 
 
 # ----------------------------------------------------------------------------
+# Register reads and irq_o
+# ----------------------------------------------------------------------------
+# The testbench compares each read and irq sample with the value in the case,
+# which assumes the earliest statistics events. The checker judges the values
+# that differ, because only the stream cycles of the run bound those events.
+
+
+def check_values(case, model, out):
+    """Problems, testbench errors judged here, and (reads in event windows, reads)."""
+    problems = []
+    judged = set()
+    lines = {command.line_no: index for index, command in enumerate(case.commands)}
+    irq_seen = {lines[line]: value for line, value in irq_mismatches(out).items() if line in lines}
+    checked = set()
+    windowed = 0
+    total = 0
+    indices = [index for index, command in enumerate(case.commands) if command.kind in ("read", "read_err")]
+    for index, read in zip(indices, out.reads):
+        command = case.commands[index]
+        if command.kind != "read":
+            continue
+        total += 1
+        expected = int(command.args[1], 0)
+        mask = int(command.args[2], 0)
+        seen = read[2] & mask
+        choices = model.read_choices.get(index) or set()
+        allowed = {value & mask for value in choices}
+        if len(allowed) > 1:
+            windowed += 1
+        if seen != expected and seen not in allowed:
+            text = " or ".join(f"0x{value:08x}" for value in sorted(allowed)) or "an error"
+            problems.append(f"read of 0x{read[1]:03x} (case line {command.line_no}) in cycle {read[0]}:"
+                            f" 0x{seen:08x} under mask 0x{mask:08x}, expected {text}")
+        checked.add(command.line_no)
+    for text in out.errors:
+        match = READ_ERROR.match(text)
+        if match and int(match.group(1)) in checked:
+            judged.add(text)
+
+    for index, command in enumerate(case.commands):
+        if command.kind != "irq" or index not in model.irq_choices:
+            continue
+        total += 1
+        expected = int(command.args[0], 0)
+        seen = expected
+        if index in irq_seen:
+            seen, text = irq_seen[index]
+            judged.add(text)
+        allowed = model.irq_choices[index]
+        if len(allowed) > 1:
+            windowed += 1
+        if seen != expected and seen not in allowed:
+            problems.append(f"irq_o (case line {command.line_no}) is {seen}, expected {sorted(allowed)}")
+    problems += [f"model: {text}" for text in model.violations]
+    return problems, judged, (windowed, total)
+
+
+# ----------------------------------------------------------------------------
 # Accuracy against the line truth
 # ----------------------------------------------------------------------------
 def interval_errors(model, seen_records):
@@ -297,16 +355,17 @@ def main():
         print(f"FAIL {name}: {error}")
         return 1
 
-    problems = [f"testbench: {text}" for text in out.errors]
-    if out.done is None:
-        problems.append("no 'done' line, the run did not reach its end")
-
     seen_records, partial = split_records(out.beats)
     seen_beats = [[data for _, data in record] for record in seen_records]
 
     model = predict(case, out)
     report = compare(model, seen_records)
 
+    value_problems, judged, (windowed, values) = check_values(case, model, out)
+    problems = [f"testbench: {text}" for text in out.errors if text not in judged]
+    if out.done is None:
+        problems.append("no 'done' line, the run did not reach its end")
+    problems += value_problems
     problems += check_read_cycles(case, model, out)
     problems += check_meta(case, out)
     if partial:
@@ -328,13 +387,14 @@ def main():
         target_failed = not good
 
     if problems or report:
-        print(f"FAIL {name}")
+        print(f"FAIL {name}: {windowed} of {values} reads and irq samples in a statistics event window")
         for text in problems[:5]:
             print(f"  {text}")
         for text in report:
             print(text)
         return 1
-    print(f"PASS {name}: {len(model.records)} records")
+    print(f"PASS {name}: {len(model.records)} records, {windowed} of {values} reads and irq samples"
+          f" in a statistics event window")
     return 1 if target_failed else 0
 
 

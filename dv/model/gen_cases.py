@@ -4026,8 +4026,8 @@ def case_probe_regs_field_limits(b):
 
 
 def case_probe_regs_busy_end(b):
-    # A job that completes in cycle E has ended when the read with its access
-    # phase in E+1 returns STATUS, and JOBS_DONE counts it from then on.
+    # A job that completes in cycle E still reads BUSY in E+1. JOBS_DONE may
+    # count it from E+2 and must by the first beat of its summary.
     b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=1, tag=0xC1)
     b.pulse(channel(START_CH), fs(100.4), fs(8.0))
     b.pulse(channel(STOP_CH), fs(105.7), fs(8.0))
@@ -4038,7 +4038,7 @@ def case_probe_regs_busy_end(b):
     b.read(end + 60, tm.REG_JOBS_DONE)
 
     # An abort acts in the cycle after its access phase, so the read that
-    # follows at once sees the trigger-waiting job ended and the queue empty
+    # follows at once sees the queue empty and BUSY still set
     bus = ProbeBus(b, 300)
     for tag in (0xC2, 0xC3, 0xC4):
         bus.push(tag=tag, **PROBE_WAIT_JOB)

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import bisect
+import re
 from dataclasses import dataclass, field
 
 DEFAULT_PERIOD_FS = 2_777_778
@@ -130,6 +131,11 @@ class Output:
     done: int = None
 
 
+# Testbench errors of a read value or an irq_o sample that differ from the case
+READ_ERROR = re.compile(r"^error apb read 0x[0-9a-f]+ in cycle \d+: data 0x[0-9a-f]{8} .*\(line (\d+)\)$")
+IRQ_ERROR = re.compile(r"^error irq in cycle \d+ is ([01]), expected [01] \(case line (\d+)\)$")
+
+
 def read_output(path):
     out = Output()
     if path is None:
@@ -155,6 +161,16 @@ def read_output(path):
             else:
                 out.errors.append(f"unparsed output line {line_no}: {raw.strip()}")
     return out
+
+
+def irq_mismatches(out):
+    """irq_o values that the testbench reported against the case, by case line."""
+    seen = {}
+    for text in out.errors:
+        match = IRQ_ERROR.match(text)
+        if match:
+            seen[int(match.group(2))] = (int(match.group(1)), text)
+    return seen
 
 
 def split_records(beats):

@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass, field
 
-from tmu_case import NUM_LINES, parse_number
+from tmu_case import NUM_LINES, irq_mismatches, parse_number, split_records
 from tmu_macro import INFINITY, Macro, decode_word
 import tmu_records as rec
 
@@ -91,6 +91,11 @@ PAIR_OFFSETS = (0, 1, -1, 2)
 RESET_SEND_MARGIN = 100
 NEAR = 2
 
+# An ended job whose stream did not stall sends its end token within this
+# many clocks, so STATUS.BUSY reads zero from one clock later.
+TOKEN_LEAVE = 9
+REG_STATE_LIMIT = 4096
+
 
 @dataclass
 class EdgeSelect:
@@ -134,6 +139,9 @@ class Job:
     table: object = None
     exact: bool = True
     stats: rec.Stats = field(default_factory=rec.Stats)
+    end_cycle: int = None
+    summary_index: int = None
+    records: set = field(default_factory=set)
 
     @property
     def lines(self):
@@ -173,6 +181,35 @@ class LineState:
 
 
 @dataclass
+class StatsEvent:
+    """Register effect of a result that the statistics unit takes."""
+    lower: int
+    irq: int
+    done: int = 0
+    error: int = 0
+    record: int = None
+    job: Job = None
+
+
+# Register state that statistics events change, as a tuple
+REG_IRQ = 0
+REG_INFO = 1
+REG_DONE = 2
+REG_LANDED = 3
+
+
+def error_info(code, edge, tag, rep):
+    return code | (edge & 3) << 4 | (tag & 0xFF) << 8 | (rep & 0xFFFF) << 16
+
+
+def land(state, event):
+    irq, info, done, landed = state
+    if event.error and info & 0xF == 0:
+        info = event.error
+    return (irq | event.irq, info, done + event.done, landed + 1)
+
+
+@dataclass
 class Table:
     kind: str
     centers: list = None
@@ -200,8 +237,35 @@ class Model:
         self.hits_log2 = case.hits_log2
         self.records = []
         self.warnings = []
+        self.violations = []
         self.read_values = {}
         self.irq_values = {}
+        self.read_choices = {}
+        self.irq_choices = {}
+        self.now = 0
+        self.reading = None
+        self.stalls = []
+        self.stall_since = None
+
+        # Stream cycles of the run, when there is one, bound the statistics
+        # events, and its reads and irq samples tell which order was taken.
+        self.first_beats = None
+        self.last_beats = None
+        self.observed = {}
+        if out is not None and (out.done is not None or out.beats):
+            seen, _ = split_records(out.beats)
+            self.first_beats = [record[0][0] for record in seen]
+            self.last_beats = [record[-1][0] for record in seen]
+            reads = [index for index, command in enumerate(case.commands) if command.kind in ("read", "read_err")]
+            for index, read in zip(reads, out.reads):
+                command = case.commands[index]
+                if command.kind == "read":
+                    self.observed[index] = (read[2], parse_number(command.args[2]))
+            irq_seen = irq_mismatches(out)
+            for index, command in enumerate(case.commands):
+                if command.kind == "irq":
+                    value = irq_seen.get(command.line_no, (parse_number(command.args[0]),))[0]
+                    self.observed[index] = (value, 1)
         self.tready = 1
         self.tready_zero_since = 0
         self.ps_windows = [(0, 8 + PS_SYNC_TO_MAIN + PS_WINDOW_AFTER)]
@@ -222,11 +286,13 @@ class Model:
         self.regs = {address: 0 for address in STAGED_MASKS}
         self.regs[REG_PERIOD_FS] = PERIOD_FS_RESET
         self.regs[REG_TAP_NOMINAL] = TAP_NOMINAL_RESET
-        self.irq_status = 0
-        self.err_info = 0
         self.err_flags = 0
         self.missed = 0
-        self.jobs_done = 0
+        self.events = []
+        self.event_base = 0
+        self.nominal = (0, 0, 0, 0)
+        self.reg_states = {self.nominal}
+        self.advanced_at = cycle
         self.queue = []
         self.job = None
         self.abort_at = None
@@ -299,8 +365,8 @@ class Model:
     # Top loop
     # ------------------------------------------------------------------------
     def run(self):
-        self.events = self.schedule()
-        self.event_index = 0
+        self.commands = self.schedule()
+        self.command_index = 0
         cycle = 0
         end = self.case.end
         while cycle <= end:
@@ -309,9 +375,10 @@ class Model:
         return self.records
 
     def step(self, cycle):
-        while self.event_index < len(self.events) and self.events[self.event_index][0] <= cycle:
-            _, index, command = self.events[self.event_index]
-            self.event_index += 1
+        self.now = cycle
+        while self.command_index < len(self.commands) and self.commands[self.command_index][0] <= cycle:
+            _, index, command = self.commands[self.command_index]
+            self.command_index += 1
             self.apply(cycle, index, command)
         if self.in_reset(cycle):
             return
@@ -327,8 +394,8 @@ class Model:
     def next_cycle(self, cycle):
         following = cycle + 1
         target = INFINITY
-        if self.event_index < len(self.events):
-            target = self.events[self.event_index][0]
+        if self.command_index < len(self.commands):
+            target = self.commands[self.command_index][0]
         if self.in_reset(following) or self.abort_at is not None:
             return following
         if self.swap_request or self.finished is not None:
@@ -407,16 +474,26 @@ class Model:
             if self.tready and not value:
                 self.tready_zero_since = cycle
             self.tready = value
+            if args[0] != "1" and self.stall_since is None:
+                self.stall_since = cycle
+            elif args[0] == "1" and self.stall_since is not None:
+                self.stalls.append((self.stall_since, cycle))
+                self.stall_since = None
             return
         if kind == "irq":
-            self.irq_values[index] = int(bool(self.irq_status & self.regs[REG_IRQ_EN]))
+            self.advance(cycle)
+            enable = self.regs[REG_IRQ_EN]
+            self.irq_values[index] = int(bool(self.nominal[REG_IRQ] & enable))
+            self.irq_choices[index] = {int(bool(state[REG_IRQ] & enable)) for state in self.reg_states}
+            self.observe(index, lambda state: int(bool(state[REG_IRQ] & enable)))
             return
         if kind == "trigger":
             self.trigger(cycle)
             return
         address = parse_number(args[0])
         if kind in ("read", "read_err"):
-            self.read_values[index] = self.apb_read(cycle, address)
+            self.reading = index
+            self.read_values[index], self.read_choices[index] = self.apb_read(cycle, address)
             return
         data = parse_number(args[1])
         strobe = parse_number(args[2]) if kind == "write_strb" else 0xF
@@ -429,6 +506,13 @@ class Model:
         self.record_error(rec.ERR_BAD_ADDR, 0, 0, 0, IRQ_APB_ERR)
 
     def apb_read(self, cycle, address):
+        """Value for the case and every value the specification allows, None on an error."""
+        value = self.register(cycle, address)
+        if isinstance(value, tuple):
+            return value
+        return value, None if value is None else {value}
+
+    def register(self, cycle, address):
         if not self.address_ok(address):
             self.apb_error()
             return None
@@ -438,24 +522,61 @@ class Model:
             return 0
         if address == REG_STATUS:
             return self.status(cycle)
-        if address == REG_IRQ_STATUS:
-            return self.irq_status
-        if address == REG_ERR_INFO:
-            return self.err_info
+        if address in (REG_IRQ_STATUS, REG_ERR_INFO, REG_JOBS_DONE):
+            self.advance(cycle)
+            field = {REG_IRQ_STATUS: REG_IRQ, REG_ERR_INFO: REG_INFO, REG_JOBS_DONE: REG_DONE}[address]
+            choices = {state[field] & 0xFFFFFFFF for state in self.reg_states}
+            self.observe(self.reading, lambda state: state[field] & 0xFFFFFFFF)
+            return self.nominal[field] & 0xFFFFFFFF, choices
         if address == REG_ERR_FLAGS:
             return self.err_flags
         if address == REG_MISSED_TRIG:
             return self.missed
         if address == REG_CAL_HITS:
             return self.cal.hits if self.cal.state == "collect" else self.hits_held
-        if address == REG_JOBS_DONE:
-            return self.jobs_done & 0xFFFFFFFF
         return self.regs[address]
+
+    def busy_free_until(self, job):
+        """First read cycle from which BUSY of an ended job must read zero."""
+        if self.first_beats is None:
+            return job.end_cycle + 2
+        summary = self.beat_cycle(self.first_beats, job.summary_index)
+        if self.stream_clear(job):
+            return min(job.end_cycle + TOKEN_LEAVE + 1, summary)
+        return summary
+
+    def stream_clear(self, job):
+        """True when the stream neither stalled nor held other records while the job ran."""
+        last = job.end_cycle + TOKEN_LEAVE + 1
+        stalls = self.stalls + ([(self.stall_since, INFINITY)] if self.stall_since is not None else [])
+        if any(begin <= last and end >= job.leave - 1 for begin, end in stalls):
+            return False
+        # Records leave in order, so only the latest ones can still be in flight
+        index = job.summary_index - 1
+        while index >= 0 and self.beat_cycle(self.last_beats, index) >= job.leave:
+            if index not in job.records:
+                return False
+            index -= 1
+        return True
+
+    @staticmethod
+    def beat_cycle(cycles, index):
+        if index is None or index >= len(cycles):
+            return INFINITY
+        return cycles[index]
 
     def status(self, cycle):
         job = self.job
         busy = job is not None and job.phase != "done"
-        wait = busy and job.phase == "ready" and job.arm_at is None
+        # BUSY of an ended job reads one in E+1 and zero once its end token
+        # has left the sequencer, which the model can bound but not place.
+        loose = False
+        if job is not None and job.phase == "done" and job.end_cycle is not None:
+            if cycle <= job.end_cycle + 1:
+                busy = True
+            else:
+                loose = cycle < self.busy_free_until(job)
+        wait = job is not None and job.phase == "ready" and job.arm_at is None
         level = len(self.queue)
         value = int(busy) | int(wait) << 1 | level << 2 | int(level == QUEUE_DEPTH) << 6
         collecting = self.cal.state == "collect"
@@ -464,7 +585,7 @@ class Model:
         value |= int(self.cal.state == "pass") << 9
         value |= int(self.swap_request or self.finished is not None) << 10
         value |= int(self.active.kind == "cal") << 11
-        return value
+        return value, {value, value | 1} if loose else {value}
 
     def apb_write(self, cycle, address, data, strobe):
         if not self.address_ok(address):
@@ -480,19 +601,102 @@ class Model:
         elif address == REG_CMD:
             self.command(cycle, data & lanes)
         elif address == REG_IRQ_STATUS:
-            self.irq_status &= ~(data & lanes)
+            self.advance(cycle)
+            self.update(lambda state: (state[REG_IRQ] & ~(data & lanes),) + state[1:])
         elif address == REG_ERR_INFO:
-            self.err_info = 0
+            self.advance(cycle)
+            self.update(lambda state: (state[REG_IRQ], 0) + state[2:])
         elif address == REG_ERR_FLAGS:
             self.err_flags &= ~(data & lanes)
         elif address == REG_MISSED_TRIG:
             self.missed = 0
 
     def record_error(self, code, edge, tag, rep, irq):
+        """An error recorded in the current cycle."""
         self.err_flags |= 1 << code
-        if self.err_info & 0xF == 0:
-            self.err_info = code | (edge & 3) << 4 | (tag & 0xFF) << 8 | (rep & 0xFFFF) << 16
-        self.irq_status |= irq
+        self.raise_now(StatsEvent(0, irq, error=error_info(code, edge, tag, rep)))
+
+    def raise_now(self, event):
+        self.advance(self.now)
+        self.update(lambda state: land(state, event)[:REG_LANDED] + state[REG_LANDED:])
+
+    # ------------------------------------------------------------------------
+    # Statistics events
+    # ------------------------------------------------------------------------
+    # JOB_DONE, JOB_ERR, MEAS_ERR, JOBS_DONE and ERR_INFO change when the
+    # statistics unit takes a result, in result order, in a cycle after the
+    # result that is known only to lie before the first beat of its record.
+    # The model keeps every register state that some order of these events
+    # and the other register actions gives. A read of the case takes the
+    # state of the earliest events, and the checker accepts any state.
+    def post_event(self, cycle, irq, done=0, error=0, record=None, job=None):
+        self.events.append(StatsEvent(cycle + 1, irq, done, error, record, job))
+
+    def deadline(self, event):
+        """First cycle whose read must see the event."""
+        if self.first_beats is None:
+            return event.lower + 1
+        index = event.record if event.record is not None else event.job.summary_index
+        return self.beat_cycle(self.first_beats, index)
+
+    def advance(self, cycle):
+        """Lands the events that can or must come before the actions of `cycle`."""
+        if cycle <= self.advanced_at:
+            return
+        self.advanced_at = cycle
+        base = self.event_base
+        events = self.events
+        can = 0
+        while can < len(events) and events[can].lower <= cycle - 1:
+            can += 1
+        must = 0
+        for index, event in enumerate(events):
+            if self.deadline(event) <= cycle:
+                must = index + 1
+        if must > can:
+            event = events[must - 1]
+            record = event.record if event.record is not None else event.job.summary_index
+            self.violations.append(f"cycle {cycle}: the first beat of record {record} comes before"
+                                   f" its result can reach the statistics unit")
+            can = must
+
+        def moves(state):
+            done = state[REG_LANDED] - base
+            for count in range(max(done, must), max(done, can) + 1):
+                for event in events[done:count]:
+                    state = land(state, event)
+                yield state
+                done = count
+
+        states = set()
+        for state in self.reg_states:
+            states.update(moves(state))
+        if len(states) > REG_STATE_LIMIT:
+            raise RuntimeError(f"cycle {cycle}: more than {REG_STATE_LIMIT} register states")
+        nominal = self.nominal
+        for event in events[nominal[REG_LANDED] - base:can]:
+            nominal = land(nominal, event)
+        self.nominal = nominal
+        self.reg_states = states
+
+        # Drop the events that every state has taken
+        taken = min(state[REG_LANDED] for state in states | {nominal}) - base
+        if taken:
+            self.events = events[taken:]
+            self.event_base = base + taken
+
+    def observe(self, index, value):
+        """Keeps the states that give the value the run saw, when there are any."""
+        if index not in self.observed:
+            return
+        seen, mask = self.observed[index]
+        states = {state for state in self.reg_states if value(state) & mask == seen & mask}
+        if states:
+            self.reg_states = states
+
+    def update(self, change):
+        self.nominal = change(self.nominal)
+        self.reg_states = {change(state) for state in self.reg_states}
 
     def command(self, cycle, bits):
         pushed = None
@@ -619,7 +823,7 @@ class Model:
         if cal.state == "pass" and cycle >= cal.finish_at:
             self.finished = cal.table
             self.cal = Calibration()
-            self.irq_status |= IRQ_CAL_DONE
+            self.raise_now(StatsEvent(0, IRQ_CAL_DONE))
 
     def cal_pass(self, cycle):
         cal = self.cal
@@ -1069,15 +1273,20 @@ class Model:
             truth = None
 
         code = rec.flags_code(flags)
-        if flags:
-            self.record_error(code, 0, job.tag, job.rep, IRQ_MEAS_ERR)
         job.stats.add(value, flags, job.hist_shift)
+        record = None
         if job.report:
             beats = [rec.header(rec.REC_MEAS, job.mode, job.tag, job.rep, len(payload), code, 0, flags)]
             beats += payload
             context = self.edge_context(job, caps, fines)
             kind = "exact" if exact else "unknown"
+            record = len(self.records)
+            job.records.add(record)
             self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
+        if flags:
+            self.err_flags |= 1 << code
+            self.post_event(cycle, IRQ_MEAS_ERR, error=error_info(code, 0, job.tag, job.rep),
+                            record=record, job=job)
         job.exact &= exact
         if job.rep >= job.reps:
             self.end_job(cycle, rec.ERR_NONE, 0)
@@ -1098,12 +1307,14 @@ class Model:
     def end_job(self, cycle, code, edge):
         job = self.job
         job.phase = "done"
-        self.jobs_done += 1
-        irq = IRQ_JOB_DONE
+        job.end_cycle = cycle
+        job.summary_index = len(self.records)
         if code:
-            irq |= IRQ_JOB_ERR
-            self.record_error(code, edge, job.tag, job.stats.done, 0)
-        self.irq_status |= irq
+            self.err_flags |= 1 << code
+            self.post_event(cycle, IRQ_JOB_DONE | IRQ_JOB_ERR, 1,
+                            error_info(code, edge, job.tag, job.stats.done), job=job)
+        else:
+            self.post_event(cycle, IRQ_JOB_DONE, 1, job=job)
         stats = job.stats
         context = (f"job tag {job.tag} mode {job.mode} ended in cycle {cycle} with code {code},"
                    f" {stats.retries} discarded attempts")

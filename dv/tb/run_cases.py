@@ -133,7 +133,9 @@ def run_case(case, binary, run_dir, seed, checker, cov_dir, timeout=CASE_TIMEOUT
         return f"simulator reported: {problem}"
     if not out.exists():
         return "no .out written"
-    error = first_match(out, r"^error ")
+    # Read data and irq_o mismatches go to the checker, which knows the stream
+    # cycles that bound the statistics events
+    error = first_match(out, r"^error (?!apb read 0x[0-9a-f]+ in cycle \d+: data |irq in cycle )")
     if error:
         return error
     if not first_match(out, r"^done "):
