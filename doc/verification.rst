@@ -49,6 +49,9 @@ The model is split into the modules in the following table.
        histogram and record packing
    * - ``dv/model/check.py``
      - comparison of a run with the prediction, target figures
+   * - ``dv/model/check_invariants.py``
+     - rules that hold for any input, for cases whose values the
+       specification leaves free (section 2.6)
    * - ``dv/model/gen_cases.py``
      - tap profile and case generator
 
@@ -188,8 +191,102 @@ following table.
    * - ``meta-bubble``
      - at least one word must hold a randomly resolved zero below a randomly
        resolved one
+   * - ``invariants``
+     - the run is checked by the rules of section 2.6 instead of the record
+       sequence of the model
+   * - ``exact-tags=<t>,<t>``
+     - with ``invariants``, the records of the jobs with these tags (in
+       hexadecimal) must equal the prediction bit for bit
+   * - ``exact-cal``
+     - with ``invariants``, every complete calibration record must carry the
+       hits of an undisturbed collection
 
 Any other option fails the run.
+
+2.6 Invariant Checks
+--------------------
+
+Some stimulus has outcomes that the specification leaves free, yet it will
+occur on a tester: comparator signals faster than the minimum signal times of
+section 6.3 of the specification, CAL_SWAP close to the end of a pass, random
+TREADY during a pass with records, a job that leaves the queue on the last hit
+of a collection, a main reset while a calibration record is sent, and register
+reads that a metastable resolution can change. Cases with such stimulus carry
+the ``invariants`` option. Their measurement values may be anything that the
+specification allows, but the block must not hang, lose, duplicate or
+malform a record, or fire an assertion. Every pushed job must have a tag of its
+own. The jobs whose values the model predicts are named in ``exact-tags`` and
+compared bit for bit, and APB read cycles and the readback of read-write
+registers stay exact.
+
+The beats are grouped into records at TLAST. A record that a main reset cuts
+off is accepted when its beats so far are a proper prefix of a well-formed
+record. The rules are listed in the following table.
+
+.. list-table:: Invariant rules
+   :header-rows: 1
+
+   * - Rule
+     - Check
+   * - record form
+     - header bits 12:0 zero, BEATS and the payload beats as in section 11 of
+       the specification for the type and mode, TLAST on the last beat only
+   * - order
+     - from one main reset to the next, the records of the jobs come in push
+       order, each job's measurement records numbered 1, 2, 3 and so on, then
+       its summary and directly its histogram. Calibration records may come
+       between records of a job, but not between a summary and its
+       histogram, and their lines run 0, 1, 2 from each main reset.
+   * - completeness
+     - every job pushed since the last main reset ends with a summary and a
+       histogram, unless a FLUSH may have found it in the queue
+   * - measurement
+     - MODE and TAG of the job, REP at most REPS, REPORT set, guard flag
+       clear, CODE the first of its flags, EDGE zero, values sign-extended
+       from 48 bits. In modes 5 and 6 a ratio without a range error equals the
+       rounded ratio of the reported high time and period, and one with a
+       range error is zero.
+   * - summary
+     - end code 0, 1, 2 or 11, code 0 exactly when REP equals REPS, code 1
+       only for a trigger-wait job without measurements, code 11 only after
+       an ABORT, EDGE only with code 2 and below the number of lines, valid
+       and excluded counts adding up to REP, minimum, x0 and maximum in order,
+       and sums that the count and the spread allow
+   * - statistics
+     - with REPORT, the summary and histogram equal the statistics of the
+       job's own measurement records. Without it, the histogram holds the
+       valid count and has the bins of the minimum, x0 and maximum set.
+   * - calibration
+     - header, bin numbers, zero reserved bits, 2^CAL_HITS_LOG2 hits in all,
+       and centers that follow from the hits by section 7.3 of the
+       specification
+   * - priority
+     - no calibration record starts more than 64 clocks after a read that
+       shows a job's end token taken (JOB_DONE set after a clear that
+       followed every earlier summary) and before that job's summary
+   * - end bound
+     - the summary header is accepted within the bound given below
+   * - registers
+     - ID, CMD reads zero, read-write registers as last written since the
+       last main reset, reserved bits zero, STATUS fields consistent with each
+       other, ERR_INFO fields legal for its code and naming a job pushed
+       since the last main reset, JOBS_DONE between the summaries sent and
+       the jobs pushed before the read and never falling
+   * - drain
+     - the last STATUS read comes after the last push and the last beat and
+       shows no running, waiting or queued job, no pass and no pending
+       exchange, and no beat follows the last complete record
+
+Section 6.3 of the specification bounds a job from the cycle in which it
+leaves the queue to its end. Neither cycle is seen at the ports, so the
+checker starts from the later of the push and the last beat of the previous
+job's histogram, which precedes the leave by no more than the leave latency.
+It adds TIMEOUT+1 for a trigger-wait job, 4 + REPS·(TIMEOUT+1), and
+allowances for the latencies that the specification leaves to the design: 32
+clocks for the job to leave the queue, 64 clocks per measurement for arms
+that wait for an assembler slot, 256 clocks from the end token to the summary
+header, and every beat accepted and every cycle with TREADY low or random in
+the span. The allowances are wide, but a hang still breaks the bound.
 
 3. Top-Level Testbench
 ======================
@@ -423,6 +520,9 @@ following table.
 --------------------
 
 The cases are generated by ``dv/model/gen_cases.py`` and committed with it.
+The robustness cases (``robust_*``) are checked by the invariants of section
+2.6. They run for 107,000 to 575,000 clocks, much of it waiting out the end
+bound of the jobs on fast signals before an exact job starts.
 All run at COARSE_W 8 and CAL_HITS_LOG2 16 except ``random_linear``, which runs
 at COARSE_W 10. Most take less than 90,000 clocks. The two cases with two
 collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
@@ -682,6 +782,42 @@ sections and design-review findings that they show.
        level-path offset of +280 ps, where the rise of the last capture of
        each repetition is seen in the arm cycle of the next and is skipped
      - 4.2, 6.3
+   * - ``robust_fast_ready``
+     - every mode on signals faster than the minimum signal times (periodic
+       pulses of 6.2 to 11 T with lows just over 5 T, trains of 0.3 to 11 T,
+       a toggle in every cycle, bursts, glitches and dropouts of 30 to 900
+       ps in the release and settling windows), 30 to 300 repetitions, four
+       exact jobs, TREADY high
+     - 6.3, 6.4, 9, 11
+   * - ``robust_fast_random``
+     - as ``robust_fast_ready`` with a 30 ps capture window, a level-path
+       offset of -300 ps and random TREADY while the fast signals run
+     - 4.2, 6.2, 6.3, 8, 11
+   * - ``robust_fast_abort``
+     - as ``robust_fast_random`` with trigger-wait jobs, random triggers,
+       aborts, a flush of two queued jobs, a main reset and a phase-shifted
+       reset under the fast signals
+     - 2.2, 6.2, 6.5, 12
+   * - ``robust_cal_reset``
+     - two calibrations with random TREADY in their passes and five
+       CAL_SWAP requests around each end, exact jobs on the calibrated
+       tables, then a main reset with TREADY high while a calibration record
+       is sent and a fresh calibration, all complete records exact
+     - 2.2, 7.3, 11
+   * - ``robust_cal_race``
+     - two calibrations as in ``robust_cal_reset``, then three jobs that
+       leave the queue close to the last hit with CAL_SWAP during them: a few
+       hits before it with JOB_DONE cleared and the stream held off for 3,000
+       clocks, in the pass with random TREADY, and with one hit left and
+       CAL_SWAP acting in the cycle after the job leaves
+     - 7.3, 12
+   * - ``robust_window``
+     - 40 jobs with edges within 8 ps of the clock edges, synchronizer
+       samples and slip bounds, 40 ps window and +280 ps offset, aborts and
+       expiries at captures and at retries, triggers at the end of settling,
+       reads of STATUS, ERR_INFO, ERR_FLAGS, IRQ_STATUS and MISSED_TRIG
+       around captures
+     - 4.2, 6.3, 6.4, 12
 
 5.2 Full-Size Runs
 ------------------

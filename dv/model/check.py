@@ -10,6 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import check_invariants  # noqa: E402
 import tmu_records as rec  # noqa: E402
 from tmu_case import read_case, read_output, split_records  # noqa: E402
 from tmu_model import predict  # noqa: E402
@@ -88,7 +89,8 @@ def check_cal_invariants(expected, seen):
 
 def check_meta(case, out):
     """Case options that ask for random resolutions of a given kind."""
-    problems = [f"unknown checker option '{option}'" for option in sorted(case.options - OPTIONS)]
+    problems = [f"unknown checker option '{option}'" for option in sorted(case.options - OPTIONS)
+                if not check_invariants.options_ok(option)]
     if "meta-both" in case.options:
         groups = {"tap": set(out.meta_tap.values())}
         for (domain, _, _), value in out.meta_sync.items():
@@ -304,8 +306,15 @@ def main():
     seen_records, partial = split_records(out.beats)
     seen_beats = [[data for _, data in record] for record in seen_records]
 
+    # Cases with stimulus whose values the specification leaves free are
+    # checked by invariants, and exactly only for the jobs they name.
     model = predict(case, out)
-    report = compare(model, seen_records)
+    outline = f"{len(model.records)} records"
+    if check_invariants.OPTION in case.options:
+        report, outline = check_invariants.check(case, out, model)
+        partial = []
+    else:
+        report = compare(model, seen_records)
 
     problems += check_read_cycles(case, model, out)
     problems += check_meta(case, out)
@@ -334,7 +343,7 @@ def main():
         for text in report:
             print(text)
         return 1
-    print(f"PASS {name}: {len(model.records)} records")
+    print(f"PASS {name}: {outline}")
     return 1 if target_failed else 0
 
 

@@ -2913,6 +2913,476 @@ def case_arm_rise_after_capture(b):
     b.end = push + 200
 
 
+# ----------------------------------------------------------------------------
+# Robustness cases checked by invariants
+# ----------------------------------------------------------------------------
+# Signals faster than the minimum signal times, calibration races and reads
+# that a metastable resolution can change give values that the
+# specification leaves free. These cases are checked by the rules that hold
+# for any input, and exactly only for the jobs that they name.
+ROBUST_FAST_CHANNELS = tuple(range(2, 10))
+ROBUST_PROP_EDGES = ((5, 0, 0, 1), (6, 1, 0, 1))
+ROBUST_RATIO_EDGE = (7, 0, 0, 1)
+ROBUST_STYLES = ("rapid", "rapid", "train", "toggle", "glitch", "glitch", "burst")
+ROBUST_READS = (tm.REG_STATUS, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS, tm.REG_MISSED_TRIG,
+                tm.REG_JOBS_DONE, tm.REG_CAL_HITS)
+ROBUST_FINAL_READS = (tm.REG_STATUS, tm.REG_JOBS_DONE, tm.REG_ERR_INFO, tm.REG_ERR_FLAGS, tm.REG_IRQ_STATUS,
+                      tm.REG_MISSED_TRIG, tm.REG_CAL_HITS, tm.REG_ID, tm.REG_CTRL, tm.REG_PERIOD_FS,
+                      tm.REG_TAP_NOMINAL, tm.REG_IRQ_EN, tm.REG_JOB_CTRL, tm.REG_JOB_REPS, tm.REG_CMD)
+ROBUST_SLOT_CLOCKS = 64
+ROBUST_PATH_CLOCKS = 300
+
+
+class Robust(Stress):
+    """Stimulus of an invariant case: unique tags, reads left to the checker, exact jobs named."""
+
+    def __init__(self, b):
+        super().__init__(b)
+        self.exact_tags = []
+        self.extra = []
+        self.ready_probability = None
+        # The model's warnings concern the jobs that the checker leaves to
+        # the invariants, and an exact job that they touch fails its compare.
+        b.intended.append("cycle ")
+
+    def options(self):
+        self.b.options = ["invariants"] + self.extra
+        if self.exact_tags:
+            self.b.options.append("exact-tags=" + ",".join(f"{tag:02x}" for tag in self.exact_tags))
+
+    def read_any(self, at, address):
+        return self.read(at, address, 0)
+
+    def set_ready(self, at, probability=None):
+        if probability is None:
+            self.tready(at, 1)
+        else:
+            self.tready(at, "rand", probability)
+        self.ready_probability = probability
+
+    def push_job(self, at, exact=False, **job):
+        """Push with the next tag. Returns the access cycle of the CMD write and a bound on the job's span."""
+        tag = self.tag
+        self.tag += 1
+        if self.tag > 0xFF:
+            raise ValueError(f"{self.b.name}: more than {0xFF - 0x10} jobs")
+        self.free(at)
+        self.b.push(at, tag=tag, **job)
+        for _ in range(6):
+            access = self.transfer(at)
+        if exact:
+            self.exact_tags.append(tag)
+        reps = job.get("reps", 1)
+        timeout = job.get("timeout", 2000)
+        records = reps * 4 * job.get("report", 1) + 26
+        stream = records * 256 // self.ready_probability if self.ready_probability else records
+        bound = ((timeout + 1) * (reps + job.get("trig", 0)) + ROBUST_SLOT_CLOCKS * reps
+                 + ROBUST_PATH_CLOCKS + stream)
+        return access, bound
+
+    # fast and irregular comparator signals ----------------------------------
+    def waveform(self, ch, begin, end, style, rapid=None):
+        b, rng = self.b, self.rng
+        time = fs(begin + rng.uniform(0.0, 1.0))
+        stop = fs(end)
+        if style == "rapid":
+            # Periodic pulses just under the minimum signal times, so that
+            # repetitions complete back to back
+            period = rng.uniform(5.0, 12.0) if rapid is None else rapid
+            high = fs(rng.uniform(1.0, period - 3.0) if rapid is None else rng.uniform(1.0, min(5.0, period - 5.0)))
+            time = fs(begin + rng.uniform(0.0, period))
+            while time < stop:
+                b.pulse(ch, time, high)
+                time += fs(period) + int(rng.integers(-30_000, 30_000))
+        elif style == "toggle":
+            # An edge in every cycle, drifting through the clock phase
+            half = fs(rng.uniform(0.45, 0.62))
+            while time < stop:
+                b.pulse(ch, time, half)
+                time += 2 * half + int(rng.integers(0, 20_000))
+        elif style == "train":
+            while time < stop:
+                high = fs(rng.uniform(0.3, 11.0))
+                b.pulse(ch, time, high)
+                time += high + fs(rng.uniform(0.3, 11.0))
+        elif style == "glitch":
+            # Legal pulses with glitches in the low time, where a waiting
+            # line releases, and dropouts in the high time
+            while time < stop:
+                high = rng.uniform(6.0, 12.0)
+                b.pulse(ch, time, fs(high))
+                if rng.random() < 0.6:
+                    b.pulse(ch, time + fs(high + rng.uniform(0.4, 5.0)), int(rng.integers(30_000, 900_000)))
+                if rng.random() < 0.3:
+                    width = int(rng.integers(30_000, 900_000))
+                    drop = time + fs(rng.uniform(0.4, high - 0.8))
+                    b.pin(ch, drop, 0)
+                    b.pin(ch, drop + width, 1)
+                time += fs(high + rng.uniform(6.0, 14.0))
+        else:
+            while time < stop:
+                for _ in range(int(rng.integers(2, 6))):
+                    width = fs(rng.uniform(0.1, 2.0))
+                    b.pulse(ch, time, width)
+                    time += width + fs(rng.uniform(0.2, 3.0))
+                time += fs(rng.uniform(6.0, 20.0))
+
+    def noise(self, channels, begin, end, rapid=None):
+        """Signals on `channels`, with one period on all of them when `rapid` is given."""
+        for ch in channels:
+            if rapid is not None:
+                self.waveform(ch, begin, end, "rapid", rapid)
+                continue
+            time = begin
+            while time < end:
+                style = ROBUST_STYLES[int(self.rng.integers(0, len(ROBUST_STYLES)))]
+                span = int(self.rng.integers(60, 150)) if style == "toggle" else int(self.rng.integers(150, 900))
+                self.waveform(ch, time, min(end, time + span), style)
+                time += span + int(self.rng.integers(0, 12))
+
+    def fast_job(self, at, channels, mode=None, trig=0, rapid=False):
+        """A job on the fast channels. A rapid job selects rising edges of ordinal 1 on periodic
+        signals, so that its repetitions complete back to back."""
+        rng = self.rng
+        mode = int(rng.integers(0, 7)) if mode is None else mode
+        first, second = channels[:2] if rapid else (int(ch) for ch in rng.choice(channels, 2, replace=False))
+        if rng.random() < 0.3 and not rapid:
+            second = first
+
+        def edge(ch, falling=None):
+            if falling is None:
+                falling = 0 if rapid else int(rng.random() < 0.3)
+            ordinal = 1 if rapid or rng.random() < 0.6 else int(rng.integers(2, 4))
+            return (ch // 2, ch % 2, falling, ordinal)
+
+        if rapid:
+            # Start and stop on one channel capture the same edge, the fastest
+            # repetition that modes 0 to 2 allow
+            same = mode == 4 or (mode <= 2 and rng.random() < 0.5)
+            stop = edge(first, 1) if mode == 3 else edge(first if same else second)
+            return self.push_job(at, mode=mode, start=edge(first), stop=stop, reps=int(rng.integers(150, 300)),
+                                 timeout=int(rng.integers(100, 250)), trig=trig,
+                                 hist_shift=int(rng.integers(0, 21)), lead=int(rng.integers(0, 4)))
+
+        start = edge(first)
+        if mode == 3:
+            stop = edge(first, 1 - start[2])
+        elif mode == 4 and rng.random() < 0.6:
+            stop = start
+        else:
+            stop = edge(second)
+        reps = int(rng.integers(30, 300))
+        timeout = int(rng.integers(12, 30)) if rng.random() < 0.25 else int(rng.integers(30, 150))
+        return self.push_job(at, mode=mode, start=start, stop=stop, reps=reps, timeout=timeout,
+                             report=int(rng.random() < 0.7), trig=trig, hist_shift=int(rng.integers(0, 21)),
+                             lead=int(rng.integers(0, 16)))
+
+    # jobs the model predicts -------------------------------------------------
+    def exact_job(self, at, ratio=None):
+        """A job on quiet channels of its own, edges from 150 clocks after its push."""
+        rng = self.rng
+        ratio = rng.random() < 0.4 if ratio is None else ratio
+        reps = int(rng.integers(4, 10))
+        first = at + 150
+        if ratio:
+            mode = int(rng.integers(5, 7))
+            self.push_job(at, exact=True, mode=mode, start=ROBUST_RATIO_EDGE, reps=reps, timeout=3000,
+                          hist_shift=int(rng.integers(0, 12)))
+            last = ratio_waveform(self.b, channel(ROBUST_RATIO_EDGE), first + rng.uniform(0.0, 1.0), 2 * reps + 2)
+        else:
+            self.push_job(at, exact=True, mode=2, start=ROBUST_PROP_EDGES[0], stop=ROBUST_PROP_EDGES[1],
+                          reps=reps, timeout=3000, hist_shift=int(rng.integers(0, 12)))
+            intervals = rng.uniform(0.5e6, 40e6, reps)
+            phases = rng.uniform(0.0, 1.0, reps)
+            last = slot_pairs(self.b, first, reps, 60, intervals, phases, start=ROBUST_PROP_EDGES[0],
+                              stop=ROBUST_PROP_EDGES[1])
+        return last + 100
+
+    def finish(self, at):
+        for address in ROBUST_FINAL_READS:
+            at = self.read_any(at, address) + 1
+        self.options()
+        self.b.end = at + 300
+
+
+def robust_fast(b, seed, ready, aborts, window=0, offset=0):
+    """Pairs of job groups on fast signals, each pair followed by an exact job."""
+    b.seed = seed
+    b.window = window
+    b.offset = offset
+    s = Robust(b)
+    rng = s.rng
+    s.write(20, tm.REG_IRQ_EN, 0x3F)
+    at = 100
+    ended = 0
+    for group in range(8):
+        first = at
+        if ready:
+            s.set_ready(first, int(rng.integers(24, 200)))
+        channels = [int(ch) for ch in rng.choice(ROBUST_FAST_CHANNELS, 3, replace=False)]
+
+        # Even groups run one period on every channel and start with a job
+        # that captures back to back, so that the assembler slots run short
+        rapid = rng.uniform(6.2, 11.0) if group % 2 == 0 else None
+        flush = aborts and group == 4
+        for index in range(3 if flush else int(rng.integers(1, 4))):
+            trig = int(aborts and rng.random() < 0.3)
+            access, bound = s.fast_job(max(first, s.cursor), channels, mode=(group * 3 + index) % 7, trig=trig,
+                                       rapid=rapid is not None and index == 0)
+            ended = max(ended, access) + bound
+        span = int(rng.integers(1500, 3000)) if rapid is None else int(rng.integers(3000, 4000))
+        s.noise(channels, first + 10, first + span, rapid)
+
+        # Reads, triggers, aborts and a flush while the signals run
+        events = [("read", int(c)) for c in rng.integers(first + 40, first + span, 3)]
+        if aborts:
+            events += [("trigger", int(c)) for c in rng.integers(first + 20, first + span, 4)]
+            events += [("abort", int(c)) for c in rng.integers(first + 40, first + span, int(rng.integers(0, 3)))]
+            if flush:
+                events.append(("flush", s.cursor + 4))
+        for kind, cycle in sorted(events, key=lambda e: e[1]):
+            cycle = max(cycle, s.cursor)
+            if kind == "read":
+                s.read_any(cycle, int(rng.choice(ROBUST_READS)))
+            elif kind == "trigger":
+                s.trigger(cycle)
+            elif kind == "abort":
+                s.write(cycle, tm.REG_CMD, tm.CMD_ABORT)
+            else:
+                s.write(cycle, tm.REG_CMD, tm.CMD_FLUSH)
+
+        # A main reset discards the group's jobs and cuts what the stream
+        # holds, and a phase-shifted reset gives coarse errors
+        if aborts and group == 3:
+            cycle = max(s.cursor + 10, int(rng.integers(first + 200, first + span - 100)))
+            length = int(rng.integers(1, 31))
+            s.reset(cycle, "main", length)
+            s.after_main(cycle, length, ("irq", "stage"))
+            s.write(s.cursor, tm.REG_IRQ_EN, 0x3F)
+        if aborts and group == 6:
+            s.reset(max(s.cursor + 10, int(rng.integers(first + 200, first + span - 100))), "ps",
+                    int(rng.integers(1, 41)))
+        at = max(s.cursor, first + span + 100)
+
+        # Every job pushed so far has ended by its bound, so the exact job
+        # finds no fast job ahead of it
+        if group % 2 == 1:
+            if ready:
+                s.set_ready(at)
+            at = s.exact_job(max(at, ended))
+            ended = at
+    s.finish(at)
+
+
+def robust_cal_round(s, at, swaps, probability):
+    """Collection with records from `at`, random TREADY in its pass and CAL_SWAP around its end."""
+    rng = s.rng
+    start = s.write(at, tm.REG_CMD, tm.CMD_CAL_START)
+    end = start + 1 + (1 << s.b.build[1])
+    s.set_ready(end - int(rng.integers(50, 400)), probability)
+    for cycle in sorted(int(c) for c in rng.integers(end - 60, end + 2000, swaps)):
+        s.write(max(cycle, s.cursor), tm.REG_CMD, tm.CMD_CAL_SWAP)
+        if rng.random() < 0.5:
+            s.read_any(s.cursor, int(rng.choice((tm.REG_STATUS, tm.REG_CAL_HITS))))
+    # TREADY returns high well after the records should have left, and the
+    # next job waits until the pass has finished on any draw of the stream.
+    finished = end + tm.CAL_PASS_LIMIT + 2 * tm.CAL_REPORT_BEATS * 256 // probability
+    s.set_ready(max(finished, s.cursor))
+    return finished + 1500
+
+
+def robust_cal_race(s, at, hold, probability, offsets, swap_lag=(40, 41)):
+    """A job that leaves the queue close to the last hit, with CAL_SWAP requested during it.
+
+    A job that leaves a few hits early pauses the collection, and with the
+    stream held off its lookups may still be in flight when the collection
+    takes its last hits, so the pass waits for the exchange. A job that
+    leaves after the last hit starts in the pass. A request in the first
+    cycles of a job that leaves on the last hit may find hits still in
+    flight.
+    """
+    rng = s.rng
+    start = s.write(at, tm.REG_CMD, tm.CMD_CAL_START)
+    end = start + 1 + (1 << s.b.build[1])
+    leave = end + int(rng.integers(*offsets))
+    access, _ = s.push_job(leave - tm.PUSH_TO_LEAVE - 11, exact=True, mode=2, start=ROBUST_PROP_EDGES[0],
+                           stop=ROBUST_PROP_EDGES[1], reps=3, timeout=3000)
+    if access + tm.PUSH_TO_LEAVE != leave:
+        raise ValueError(f"{s.b.name}: race job leaves in {access + tm.PUSH_TO_LEAVE}, not {leave}")
+    intervals = rng.uniform(0.5e6, 40e6, 3)
+    phases = rng.uniform(0.0, 1.0, 3)
+    last = slot_pairs(s.b, leave + 150, 3, 60, intervals, phases, start=ROBUST_PROP_EDGES[0],
+                      stop=ROBUST_PROP_EDGES[1])
+    s.write(leave - 1 + int(rng.integers(*swap_lag)), tm.REG_CMD, tm.CMD_CAL_SWAP)
+    s.read_any(s.cursor, tm.REG_STATUS)
+    s.read_any(s.cursor, tm.REG_CAL_HITS)
+
+    # JOB_DONE clear while the job runs, so the reads below show when the
+    # statistics unit takes its end token
+    s.write(s.cursor, tm.REG_IRQ_STATUS, 0x3F)
+    if hold:
+        s.tready(leave + 100, 0)
+    else:
+        s.set_ready(leave + 100, probability)
+    s.write(leave + 260, tm.REG_CMD, tm.CMD_CAL_SWAP)
+    s.read_any(s.cursor, tm.REG_STATUS)
+    release = last + hold
+    for cycle in range(last + 50, release, 100):
+        s.read_any(cycle, tm.REG_STATUS)
+        s.read_any(s.cursor, tm.REG_CAL_HITS)
+        s.read_any(s.cursor, tm.REG_IRQ_STATUS)
+    s.set_ready(release, None if hold else probability)
+    for cycle in range(release + 20, release + 1200, 150):
+        s.read_any(cycle, tm.REG_STATUS)
+    finished = release + tm.CAL_PASS_LIMIT + 2 * tm.CAL_REPORT_BEATS * 256 // probability
+    s.set_ready(finished)
+    return finished + 1500
+
+
+def robust_cal(b, seed, reset):
+    b.seed = seed
+    s = Robust(b)
+    rng = s.rng
+    hits = 1 << b.build[1]
+    s.write(20, tm.REG_IRQ_EN, 0x3F)
+    s.write(30, tm.REG_CTRL, CTRL_REPORT)
+    at = 150
+    for _ in range(2):
+        at = robust_cal_round(s, at, 5, int(rng.integers(24, 160)))
+        at = s.exact_job(at)
+        at = s.exact_job(at)
+    if reset:
+        # Main reset with TREADY high while a calibration record is sent. The
+        # collection is undisturbed, so every complete record is exact.
+        s.extra.append("exact-cal")
+        start = s.write(at, tm.REG_CMD, tm.CMD_CAL_START)
+        end = start + 1 + hits
+        cycle = int(rng.integers(end + 20, end + tm.CAL_REPORT_BEATS))
+        length = int(rng.integers(1, 31))
+        s.reset(cycle, "main", length)
+        ready = s.after_main(cycle, length, ("irq", "stage"))
+        s.write(ready + 10, tm.REG_CTRL, CTRL_REPORT)
+        start = s.write(s.cursor, tm.REG_CMD, tm.CMD_CAL_START)
+        at = start + tm.CAL_CLEAR_CYCLES + hits + tm.CAL_PASS_LIMIT + 900
+        for cycle in sorted(int(c) for c in rng.integers(start + 100, at - 400, 4)):
+            s.read_any(max(cycle, s.cursor), int(rng.choice(ROBUST_READS)))
+        at = s.exact_job(at)
+    else:
+        # Races of a job and CAL_SWAP with the last hit, the stream held off
+        # once and random once. The second race runs on the exact table that
+        # the request after the first one brings back.
+        at = robust_cal_race(s, at, 3000, 128, (-40, 25))
+        s.write(at, tm.REG_CMD, tm.CMD_CAL_SWAP)
+        at = robust_cal_race(s, s.cursor + 20, 0, int(rng.integers(24, 100)), (0, 25))
+        s.write(at, tm.REG_CMD, tm.CMD_CAL_SWAP)
+        at = robust_cal_race(s, s.cursor + 20, 0, int(rng.integers(24, 100)), (5, 6), (0, 1))
+    s.finish(at)
+
+
+# Anchors of the window case: main and phase-shifted edges, both synchronizer
+# samples and the two slip bounds
+ROBUST_WINDOW_SKEW = (200, 8_000)
+
+
+def robust_window(b, seed, window, offset, jobs):
+    """Jobs at metastable-prone phases with reads, aborts, expiries and triggers at their captures."""
+    if abs(offset) + window >= T // 8:
+        raise ValueError(f"{b.name}: offset {offset} fs and window {window} fs reach T/8")
+    b.seed = seed
+    b.window = window
+    b.offset = offset
+    s = Robust(b)
+    rng = s.rng
+    anchors = (0.0, 0.25, -offset / T % 1.0, (0.25 - offset / T) % 1.0, 0.5, 0.125)
+    s.write(20, tm.REG_IRQ_EN, 0x3F)
+
+    def phase():
+        skew = rng.uniform(*ROBUST_WINDOW_SKEW) * (1 if rng.random() < 0.5 else -1)
+        return (anchors[int(rng.integers(0, len(anchors)))] + skew / T) % 1.0
+
+    def seen(time):
+        # First word with tap 0 set, seen as the capture one cycle later
+        return -(-(time + NOMINAL_TAP) // T) + 1
+
+    at = 100
+    for index in range(jobs):
+        kind = ("exact", "abort", "expiry", "trigger", "reads", "retry", "retry_abort", "retry_expiry")[index % 8]
+        at = max(at, s.cursor)
+        if rng.random() < 0.3:
+            s.set_ready(at, int(rng.integers(96, 200)))
+        reps = int(rng.integers(2, 7))
+        mode = int(rng.choice((0, 2, 3, 4, 5, 6)))
+        trig = int(kind == "trigger")
+        leave = at + 11 + tm.PUSH_TO_LEAVE
+        arm = leave + tm.SETTLE_CYCLES + 1
+        first = arm + 40 + (60 if trig else 0)
+        if kind.startswith("retry"):
+            # The first rise comes while line 0 may have just released, a
+            # guard error that discards the attempt in the next cycle
+            first = arm + int(rng.integers(-1, 4))
+
+        # Edges of every repetition at anchor phases, with the cycles in
+        # which their captures should be seen
+        captures = []
+        time = first
+        for rep in range(reps + 1):
+            t_start = fs(time + phase())
+            if mode in (0, 2):
+                t_stop = t_start + fs(int(rng.integers(2, 30)) + phase())
+                b.pulse(channel(ROBUST_PROP_EDGES[0]), t_start, fs(8.0))
+                b.pulse(channel(ROBUST_PROP_EDGES[1]), t_stop, fs(8.0))
+                captures.append([seen(t_start), seen(t_stop)])
+                time += 60
+            elif mode == 3:
+                width = fs(int(rng.integers(7, 30)) + phase())
+                b.pulse(channel(ROBUST_RATIO_EDGE), t_start, width)
+                captures.append([seen(t_start), seen(t_start + width)])
+                time += 60
+            else:
+                width = fs(int(rng.integers(7, 12)) + phase())
+                gap = fs(int(rng.integers(13, 18)) + phase())
+                b.pulse(channel(ROBUST_RATIO_EDGE), t_start, width)
+                b.pulse(channel(ROBUST_RATIO_EDGE), t_start + width + gap, width)
+                captures.append([seen(t_start), seen(t_start + width), seen(t_start + width + gap)])
+                time += 70
+        last = time + 20
+        timeout = last - arm + 200
+        if kind == "retry_expiry":
+            timeout = captures[0][0] - arm + int(rng.integers(-1, 4))
+        if kind == "expiry":
+            # A repetition is armed in the cycle after the previous one
+            # completes, so its timer runs from the last capture before it
+            rep = int(rng.integers(0, reps))
+            start_timer = arm if rep == 0 else max(captures[rep - 1]) + 1
+            timeout = int(rng.choice(captures[rep])) - start_timer + int(rng.integers(-2, 3))
+        captures = [cycle for rep_captures in captures for cycle in rep_captures]
+        if mode in (0, 2):
+            start, stop = ROBUST_PROP_EDGES
+        elif mode == 3:
+            start, stop = ROBUST_RATIO_EDGE, (7, 0, 1, 1)
+        else:
+            start = stop = ROBUST_RATIO_EDGE
+        access, bound = s.push_job(at, exact=kind == "exact", mode=mode, start=start, stop=stop, reps=reps,
+                                   timeout=timeout, trig=trig, lead=40, hist_shift=int(rng.integers(0, 16)))
+        if kind == "trigger":
+            s.trigger(leave + tm.SETTLE_CYCLES + int(rng.integers(-1, 3)))
+            s.trigger(first - 40)
+        if kind == "abort":
+            s.write(int(rng.choice(captures)) - 2 + int(rng.integers(-2, 3)), tm.REG_CMD, tm.CMD_ABORT)
+        if kind == "retry_abort":
+            s.write(max(s.cursor, captures[0] - 1 + int(rng.integers(-1, 3))), tm.REG_CMD, tm.CMD_ABORT)
+        if kind != "exact":
+            for cycle in sorted(int(c) + int(rng.integers(-3, 2)) for c in rng.choice(captures, 4)):
+                if cycle > s.cursor:
+                    s.read_any(cycle, int(rng.choice(ROBUST_READS[:5])))
+        if rng.random() < 0.3:
+            s.write(max(s.cursor, last), tm.REG_ERR_INFO, 0)
+            s.write(s.cursor, tm.REG_ERR_FLAGS, 0xFFF)
+        s.set_ready(max(s.cursor, last + 20))
+        at = max(s.cursor, access + bound)
+    s.finish(at)
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -3011,6 +3481,18 @@ def case_list(profiles):
          lambda b: case_random_window(b, 223, 20_000, -120_000, 300)),
         ("arm_rise_after_capture", "rise of the last capture seen in the next arm cycle, offset +280 ps",
          case_arm_rise_after_capture),
+        ("robust_fast_ready", "every mode on signals faster than the minimum times, TREADY high",
+         lambda b: robust_fast(b, 241, ready=False, aborts=False)),
+        ("robust_fast_random", "fast signals with a 30 ps window, offset -300 ps and random TREADY",
+         lambda b: robust_fast(b, 242, ready=True, aborts=False, window=30_000, offset=-300_000)),
+        ("robust_fast_abort", "fast signals with triggers, aborts, a flush, resets and random TREADY",
+         lambda b: robust_fast(b, 243, ready=True, aborts=True)),
+        ("robust_cal_reset", "CAL_SWAP around the ends of passes with random TREADY, main reset in a record",
+         lambda b: robust_cal(b, 244, reset=True)),
+        ("robust_cal_race", "job and CAL_SWAP racing the last hit, stream held off and random",
+         lambda b: robust_cal(b, 245, reset=False)),
+        ("robust_window", "reads, aborts, expiries and triggers at metastable-prone captures",
+         lambda b: robust_window(b, 246, 40_000, 280_000, 40)),
     ]
     builds = {"random_linear": (10, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
