@@ -264,7 +264,9 @@ reviewed on its own from the requirements and the specification alone. Those
 cases are in section 6. Cases 6 and 7 come from a later reading
 of every RTL file against the specification, which looked for hangs and data
 corruption and found no hang. Case 8 was found by the random capture-window
-cases.
+cases. Cases 9 to 11 come from directed corner cases written from the
+specification alone and from a proof, and none of them changed the RTL. Case
+12 was found by a robustness case and is open.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -353,6 +355,49 @@ cases.
        (section 6.3) states.
      - ``random_window_1`` (three jobs failed before the fix),
        ``arm_rise_after_capture`` (fails on the design before the fix)
+   * - 9
+     - The sequencer holds three repetition slots against four assembler
+       credits, so an arm into a busy slot looked possible with signals
+       faster than the minimum times.
+     - none
+     - No change. Arms are at least 6 clocks apart and a slot is free 9
+       clocks after its repetition completes, so the fourth credit never
+       reaches a busy slot. The assertion ``a_arm_free_slot`` is now part of
+       the job-progress proof.
+     - ``formal-edge-seq``, ``test-edge-seq`` (repetitions every 6 and 7
+       clocks)
+   * - 10
+     - STATUS and JOBS_DONE read right after a job ends. The design keeps
+       BUSY until the end token leaves the sequencer and counts the job when
+       the statistics unit takes it, while the specification said only that
+       the job had ended.
+     - minor
+     - The specification (sections 5 and 6.2) states both points and bounds
+       them by the first beat of the job's summary. ERR_FLAGS follows
+       ERR_INFO. The checker accepts either value inside that window.
+     - ``probe_regs_busy_end``, every register read of the cases
+   * - 11
+     - Saturated spans, a second trigger one cycle after the first, and a
+       push to a full queue with an invalid descriptor. The specification
+       left each open to two readings, and the reference model took the
+       other reading for the saturated span.
+     - minor
+     - The specification (sections 5, 6.2 and 9.1) names the design's
+       reading. The model places a saturated edge at the saturated span.
+     - ``probe_meas_span_saturated``, ``probe_meas_trigger_leave``,
+       ``probe_regs_refused_cmd``
+   * - 12
+     - Calibration report running while a job's records wait behind a stream
+       stall. When the stream resumes, the calibration record of the next
+       line is sent between the job's last measurement record and its
+       summary, although the statistics unit took the end token about 3,000
+       clocks before and the specification (section 11.1) gives statistics
+       records priority between records.
+     - minor
+     - Open. No record is lost or reordered within a job, and the histogram
+       still follows its summary directly. Listed in the README's known
+       issues.
+     - ``robust_cal_race`` (known issue)
 
 6. Cases of the Retry Review
 ============================

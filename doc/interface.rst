@@ -461,8 +461,8 @@ last cleared (CODE zero means empty). When several errors arrive in one cycle
 it keeps an APB error first, then a missed trigger, then a measurement or job
 error. For a queue-full or bad-descriptor error TAG is the staged descriptor's
 TAG and REP is zero. For a bad-address error and a missed trigger TAG and REP
-are zero. JOB_DONE, JOB_ERR and MEAS_ERR are raised, and ERR_INFO is updated,
-when the statistics unit takes a job's end token or a flagged measurement, in
+are zero. JOB_DONE, JOB_ERR and MEAS_ERR are raised, and ERR_INFO and
+ERR_FLAGS are updated, when the statistics unit takes a job's end token or a flagged measurement, in
 result order. The job's records may still be on their way to the stream then.
 
 A push is refused with PSLVERR when the queue is full (queue-full error) or

@@ -153,8 +153,8 @@ with an error when a case has a warning that it does not declare as intended.
      - 300 clocks, 800 with CAL_REPORT
    * - end of a job in cycle E to STATUS.BUSY reading zero
      - E+2 in the cases, either value in the window
-   * - result in cycle E to JOBS_DONE, JOB_DONE, JOB_ERR, MEAS_ERR and
-       ERR_INFO
+   * - result in cycle E to JOBS_DONE, JOB_DONE, JOB_ERR, MEAS_ERR,
+       ERR_INFO and the ERR_FLAGS bit of its error
      - seen from E+2 in the cases, either value in the window
 
 The last two rows are bounded by the specification only through the stream,

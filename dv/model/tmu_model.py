@@ -189,6 +189,7 @@ class StatsEvent:
     error: int = 0
     record: int = None
     job: Job = None
+    flags: int = 0
 
 
 # Register state that statistics events change, as a tuple
@@ -196,6 +197,7 @@ REG_IRQ = 0
 REG_INFO = 1
 REG_DONE = 2
 REG_LANDED = 3
+REG_FLAGS = 4
 
 
 def error_info(code, edge, tag, rep):
@@ -203,10 +205,10 @@ def error_info(code, edge, tag, rep):
 
 
 def land(state, event):
-    irq, info, done, landed = state
+    irq, info, done, landed, flags = state
     if event.error and info & 0xF == 0:
         info = event.error
-    return (irq | event.irq, info, done + event.done, landed + 1)
+    return (irq | event.irq, info, done + event.done, landed + 1, flags | event.flags)
 
 
 @dataclass
@@ -286,11 +288,10 @@ class Model:
         self.regs = {address: 0 for address in STAGED_MASKS}
         self.regs[REG_PERIOD_FS] = PERIOD_FS_RESET
         self.regs[REG_TAP_NOMINAL] = TAP_NOMINAL_RESET
-        self.err_flags = 0
         self.missed = 0
         self.events = []
         self.event_base = 0
-        self.nominal = (0, 0, 0, 0)
+        self.nominal = (0, 0, 0, 0, 0)
         self.reg_states = {self.nominal}
         self.advanced_at = cycle
         self.queue = []
@@ -522,14 +523,13 @@ class Model:
             return 0
         if address == REG_STATUS:
             return self.status(cycle)
-        if address in (REG_IRQ_STATUS, REG_ERR_INFO, REG_JOBS_DONE):
+        if address in (REG_IRQ_STATUS, REG_ERR_INFO, REG_JOBS_DONE, REG_ERR_FLAGS):
             self.advance(cycle)
-            field = {REG_IRQ_STATUS: REG_IRQ, REG_ERR_INFO: REG_INFO, REG_JOBS_DONE: REG_DONE}[address]
+            field = {REG_IRQ_STATUS: REG_IRQ, REG_ERR_INFO: REG_INFO, REG_JOBS_DONE: REG_DONE,
+                     REG_ERR_FLAGS: REG_FLAGS}[address]
             choices = {state[field] & 0xFFFFFFFF for state in self.reg_states}
             self.observe(self.reading, lambda state: state[field] & 0xFFFFFFFF)
             return self.nominal[field] & 0xFFFFFFFF, choices
-        if address == REG_ERR_FLAGS:
-            return self.err_flags
         if address == REG_MISSED_TRIG:
             return self.missed
         if address == REG_CAL_HITS:
@@ -607,30 +607,34 @@ class Model:
             self.advance(cycle)
             self.update(lambda state: (state[REG_IRQ], 0) + state[2:])
         elif address == REG_ERR_FLAGS:
-            self.err_flags &= ~(data & lanes)
+            self.advance(cycle)
+            self.update(lambda state: state[:REG_FLAGS] + (state[REG_FLAGS] & ~(data & lanes),))
         elif address == REG_MISSED_TRIG:
             self.missed = 0
 
     def record_error(self, code, edge, tag, rep, irq):
         """An error recorded in the current cycle."""
-        self.err_flags |= 1 << code
-        self.raise_now(StatsEvent(0, irq, error=error_info(code, edge, tag, rep)))
+        self.raise_now(StatsEvent(0, irq, error=error_info(code, edge, tag, rep), flags=1 << code))
 
     def raise_now(self, event):
         self.advance(self.now)
-        self.update(lambda state: land(state, event)[:REG_LANDED] + state[REG_LANDED:])
+        def take(state):
+            taken = land(state, event)
+            return taken[:REG_LANDED] + state[REG_LANDED:REG_LANDED + 1] + taken[REG_LANDED + 1:]
+        self.update(take)
 
     # ------------------------------------------------------------------------
     # Statistics events
     # ------------------------------------------------------------------------
-    # JOB_DONE, JOB_ERR, MEAS_ERR, JOBS_DONE and ERR_INFO change when the
-    # statistics unit takes a result, in result order, in a cycle after the
-    # result that is known only to lie before the first beat of its record.
+    # JOB_DONE, JOB_ERR, MEAS_ERR, JOBS_DONE, ERR_INFO and the ERR_FLAGS bits
+    # of job and measurement errors change when the statistics unit takes a
+    # result, in result order, in a cycle after the result that is known only
+    # to lie before the first beat of its record.
     # The model keeps every register state that some order of these events
     # and the other register actions gives. A read of the case takes the
     # state of the earliest events, and the checker accepts any state.
-    def post_event(self, cycle, irq, done=0, error=0, record=None, job=None):
-        self.events.append(StatsEvent(cycle + 1, irq, done, error, record, job))
+    def post_event(self, cycle, irq, done=0, error=0, record=None, job=None, flags=0):
+        self.events.append(StatsEvent(cycle + 1, irq, done, error, record, job, flags))
 
     def deadline(self, event):
         """First cycle whose read must see the event."""
@@ -1284,9 +1288,8 @@ class Model:
             job.records.add(record)
             self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
         if flags:
-            self.err_flags |= 1 << code
             self.post_event(cycle, IRQ_MEAS_ERR, error=error_info(code, 0, job.tag, job.rep),
-                            record=record, job=job)
+                            record=record, job=job, flags=1 << code)
         job.exact &= exact
         if job.rep >= job.reps:
             self.end_job(cycle, rec.ERR_NONE, 0)
@@ -1310,9 +1313,8 @@ class Model:
         job.end_cycle = cycle
         job.summary_index = len(self.records)
         if code:
-            self.err_flags |= 1 << code
             self.post_event(cycle, IRQ_JOB_DONE | IRQ_JOB_ERR, 1,
-                            error_info(code, edge, job.tag, job.stats.done), job=job)
+                            error_info(code, edge, job.tag, job.stats.done), job=job, flags=1 << code)
         else:
             self.post_event(cycle, IRQ_JOB_DONE, 1, job=job)
         stats = job.stats
