@@ -384,7 +384,7 @@ specification alone and from a proof, and none of them changed the RTL. Case
      - minor
      - The specification (sections 5, 6.2 and 9.1) names the design's
        reading. The model places a saturated edge at the saturated span.
-     - ``probe_meas_span_saturated``, ``probe_meas_trigger_leave``,
+     - ``probe_meas_span_saturated``, ``trigger_double``,
        ``probe_regs_refused_cmd``
    * - 12
      - Calibration report running while a job's records wait behind a stream

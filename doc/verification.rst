@@ -952,6 +952,10 @@ sections and design-review findings that they show.
      - STATUS and JOBS_DONE read in the access that follows the end of a job,
        after a completion and after ABORT with FLUSH
      - 5, 6.2
+   * - ``trigger_double``
+     - a trigger one cycle after the trigger that takes a trigger-waiting
+       job, and one in the job's arm cycle, each missed and counted
+     - 6.2
    * - ``robust_fast_ready``
      - every mode on signals faster than the minimum signal times (periodic
        pulses of 6.2 to 11 T with lows just over 5 T, trains of 0.3 to 11 T,

@@ -4609,6 +4609,23 @@ def robust_window(b, seed, window, offset, jobs):
     s.finish(at)
 
 
+def case_trigger_double(b):
+    # A trigger one cycle after the one that takes the job, and one in the
+    # job's arm cycle, find no ready job and are missed.
+    b.push(40, mode=2, start=START_CH, stop=STOP_CH, reps=2, tag=0x2A, trig=1, timeout=1000)
+    b.trigger(200)
+    b.trigger(201)
+    last = slot_pairs(b, 240, 2, 50, [2.5e6, 7.5e6], [0.3, 0.6])
+    b.read(last + 60, tm.REG_MISSED_TRIG)
+    b.read(last + 70, tm.REG_ERR_INFO)
+    b.push(last + 100, mode=2, start=START_CH, stop=STOP_CH, reps=1, tag=0x2B, trig=1, timeout=1000)
+    b.trigger(last + 200)
+    b.trigger(last + 202)
+    last = slot_pairs(b, last + 240, 1, 50, [4.0e6], [0.45])
+    b.read(last + 60, tm.REG_MISSED_TRIG)
+    b.end = last + 300
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -4765,6 +4782,8 @@ def case_list(profiles):
          lambda b: robust_cal(b, 245, reset=False)),
         ("robust_window", "reads, aborts, expiries and triggers at metastable-prone captures",
          lambda b: robust_window(b, 246, 40_000, 280_000, 40)),
+        ("trigger_double", "triggers one cycle after the taking trigger and in the arm cycle",
+         case_trigger_double),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
