@@ -169,13 +169,22 @@ setup slack is on that window.
 - The job-progress proof (`make formal-edge-seq`) is unbounded but at small
   sizes (TIMEOUT up to 15, REPS up to 3). A run at TIMEOUT up to 255 did not
   close.
-- The random cases leave out stimulus whose outcome the reference model cannot
-  predict: a main reset with TREADY high during a calibration record, a
-  CAL_SWAP close to the end of a pass or random TREADY during a pass with
-  records (the pass length is left to the design), a pass waiting for a
-  pending exchange, and, with a capture window, the register reads that a
-  metastable resolution can change and retries, aborts or expiries at a
-  capture.
+- The cases compared exactly with the reference model leave out stimulus
+  whose outcome it cannot predict: a main reset with TREADY high during a
+  calibration record, a CAL_SWAP close to the end of a pass or random TREADY
+  during a pass with records (the pass length is left to the design), and,
+  with a capture window, the register reads that a metastable resolution can
+  change and retries, aborts or expiries at a capture. The `robust_*` cases
+  run that stimulus, and signals faster than the minimum times, and check
+  only what the specification guarantees for any input (no hang, no lost,
+  duplicated or malformed record). A pass waiting for a pending exchange
+  could not be produced from the ports and is not run.
+- After a stream stall, a calibration record can be sent between a job's last
+  measurement record and its summary, although the statistics unit already
+  holds the summary and the specification (section 11.1) gives statistics
+  records priority between records. No record is lost and the histogram still
+  follows its summary. The case `robust_cal_race` shows it and is listed in
+  `dv/tests/known_issues.txt`.
 - `test-coarse` asserts the phase-shifted reset 10, 30 and 60 ps before a main
   clock edge, but does not check that a phase-shifted stamp is in its
   retiming stage at that instant.
