@@ -899,6 +899,66 @@ in the following table.
      - statistics, stream output
      - several jobs with long stalls, extreme deviations, record order
 
+``test-coarse`` drives random levels on the three lines with both clocks
+running and checks every stamp pair against a model of the synchronizers of
+both domains. The reset windows of section 2.2 of the specification are
+written in the testbench. After a phase-shifted reset, the rises seen from A-3
+to B+8 must carry a coarse error and those seen in A-4 and B+9 may carry one.
+After a main reset, PREADY first rises in the cycle after ``tmu_coarse``
+leaves reset, so the rises seen up to 11 cycles after that release must carry
+a coarse error. Every other rise must be paired with the phase-shifted stamp
+of its own edge.
+
+The random traffic is then held, and each reset is placed while a stamp is in
+one stage of its crossing into the main domain. Before the reset is asserted,
+the testbench reads the stage from the design hierarchy and fails if the stamp
+is not there. The stages and the expected outcome of the rise that owns the
+stamp are given in the following table (A as above, T the clock period).
+
+.. list-table:: Resets placed in the stamp crossing of test-coarse
+   :header-rows: 1
+
+   * - Stage
+     - Reset placed
+     - Phase-shifted reset
+     - Main reset
+   * - phase-shifted stamp flop, before the main edge that samples it
+     - 10, 30 and 60 ps and T/2 before that edge
+     - coarse error (rise in A-2 or A-1)
+     - pair dropped
+   * - capture flop, arrival seen
+     - 10 ps and T/2 before the next main edge
+     - coarse error (A-3 or A-2)
+     - pair dropped
+   * - arrival history, before the match
+     - 10 and 30 ps before the edge that starts the match cycle
+     - coarse error (A-3)
+     - pair dropped
+   * - arrival history, in the match cycle
+     - T/2 before the next main edge
+     - either (A-4)
+     - not run
+   * - matched pipeline, waiting for the reset flag
+     - 10 and 60 ps and T/2 before the next main edge
+     - delivered with its stamp (A-5 or A-6)
+     - pair dropped
+
+Each case also places rises on the other lines at the end of the window and
+after it. For a phase-shifted reset these are seen in B+8, which must carry a
+coarse error, and in B+10, which must be delivered. For a main reset a level
+that rises during the reset is seen two cycles after the release, and rises
+are placed 10, 11 and 12 cycles after the release. The first three must carry
+a coarse error and the last must be delivered with its own stamp, not with
+the stamp that was crossing when the reset was asserted. After the directed
+cases the random traffic resumes. The two counters are compared in every
+cycle from 10 cycles after the release of either reset.
+
+On this tree ``test-coarse`` fails at the end of the main-reset window.
+``tmu_coarse`` flags the rises seen up to 9 cycles after its release, so a rise
+seen 10 or 11 cycles after it is delivered without the coarse error that
+section 2.2 of the specification requires. Every stage case of both resets
+and every phase-shifted window bound pass.
+
 8.2 Proofs
 ----------
 

@@ -181,9 +181,12 @@ setup slack is on that window.
   pending exchange, and, with a capture window, the register reads that a
   metastable resolution can change and retries, aborts or expiries at a
   capture.
-- `test-coarse` asserts the phase-shifted reset 10, 30 and 60 ps before a main
-  clock edge, but does not check that a phase-shifted stamp is in its
-  retiming stage at that instant.
+- `test-coarse` fails at the end of the main-reset window. A rise seen 9 or
+  10 cycles after the cycle in which PREADY first rises after a main reset is
+  paired without a coarse error, although section 2.2 of the interface
+  specification requires one up to 10 cycles after that cycle. `tmu_coarse`
+  flags rises up to 8 cycles after it. The resets placed while a stamp is in
+  each retiming stage, and the phase-shifted windows, pass.
 - The unit tests take 30 to 55 s each, almost all of it Verilator's C++
   compile, above the 30 s aimed at.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
