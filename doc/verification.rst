@@ -959,6 +959,72 @@ seen 10 or 11 cycles after it is delivered without the coarse error that
 section 2.2 of the specification requires. Every stage case of both resets
 and every phase-shifted window bound pass.
 
+Each unit test builds its own simulator, and nearly all of its time is the C++
+compile of the model and of the Verilator runtime library, which every build
+compiles again. With ``JOBS=2`` on a shared machine at a load of 7 to 16, a
+unit test takes from 13 s (``test-arbiter``) to 40 to 51 s
+(``test-assembler``), and ``test-stats``, ``test-div`` (two builds) and
+``test-cal`` take 28 to 37 s. ``test-cal`` has the longest simulation, about
+3 s.
+
+Lighter optimization of the C++ compile was measured on ``test-assembler``
+and ``test-cal``. Each setting was passed to the model build through
+Verilator's ``-MAKEFLAGS`` option, added to ``VSIM_FLAGS`` on the make command
+line, and the settings were run back to back twice in reversed order. The
+build time is the one that Verilator reports, and the simulation time is the
+wall time of the run. The results are given in the following table.
+
+.. list-table:: Unit test build and simulation times with JOBS=2
+   :header-rows: 1
+
+   * - Setting
+     - ``test-assembler`` build
+     - ``test-cal`` build
+     - ``test-cal`` simulation
+   * - shipped (``OPT_FAST`` and ``OPT_GLOBAL`` at -Os)
+     - 37.5 to 43.4 s
+     - 23.4 to 26.8 s
+     - 2.7 to 3.2 s
+   * - ``OPT_GLOBAL=-O0``
+     - 38.3, 41.4 s
+     - 24.9, 26.9 s
+     - 8.8, 9.1 s
+   * - ``OPT_FAST=-O1 OPT_GLOBAL=-O0``
+     - 38.1, 42.2 s
+     - 24.0, 24.4 s
+     - 7.6, 8.1 s
+   * - ``OPT_FAST=-O0 OPT_GLOBAL=-O0``
+     - 29.9, 31.3 s
+     - 18.0, 19.5 s
+     - 14.7, 15.4 s
+   * - ``OPT_FAST=-O1``
+     - 38.8, 43.0 s
+     - 23.5, 25.5 s
+     - 2.5, 3.3 s
+   * - ``OPT_FAST=-O0``
+     - 32.4, 34.7 s
+     - 21.4, 22.7 s
+     - 7.9, 8.7 s
+   * - ``OPT_GLOBAL=-O1``
+     - 40.2, 41.3 s
+     - 23.9, 26.2 s
+     - 1.7, 2.8 s
+   * - ``OPT_FAST=-O1 OPT_GLOBAL=-O1``
+     - 36.0, 40.6 s
+     - 23.9, 26.6 s
+     - 2.3, 2.4 s
+   * - ``VM_PARALLEL_BUILDS=0`` (one compile unit, no precompiled header)
+     - 39.5, 43.5 s
+     - 22.4, 24.3 s
+     - 2.6, 3.0 s
+
+No setting was kept. Only model code at -O0 shortens the build by more than
+the spread of the runs, by 6 to 13 s on ``test-assembler``, and it makes the
+``test-cal`` simulation 3 to 5 times slower, so that ``test-cal`` as a whole
+takes longer. The runtime library at -O0 alone triples that simulation. The
+settings at -O1 use as much compile time as -Os. The models are already
+built for one thread.
+
 8.2 Proofs
 ----------
 

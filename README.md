@@ -187,8 +187,12 @@ setup slack is on that window.
   specification requires one up to 10 cycles after that cycle. `tmu_coarse`
   flags rises up to 8 cycles after it. The resets placed while a stamp is in
   each retiming stage, and the phase-shifted windows, pass.
-- The unit tests take 30 to 55 s each, almost all of it Verilator's C++
-  compile, above the 30 s aimed at.
+- The unit tests (`make unit`) take 13 to 51 s each with `JOBS=2` on a loaded
+  machine, almost all of it Verilator's C++ compile, and `test-assembler`,
+  `test-stats` and `test-div` stay above the 30 s aimed at. Lighter C++
+  optimization was measured and not kept. Model code at -O0 saves 6 to 13 s
+  of the `test-assembler` build but makes the `test-cal` simulation 3 to 5
+  times slower, and -O1 saves nothing (section 8.1 of the verification plan).
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
