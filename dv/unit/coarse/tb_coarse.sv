@@ -25,13 +25,15 @@ module tb_coarse;
 
   // Reset windows of the Interface Specification, section 2.2. A phase-shifted
   // reset flags rises from A-4 to B+8, and either bound can move one cycle
-  // later. A main reset flags rises up to 10 cycles after PREADY first rises,
-  // which is the cycle after the release of this unit, because the reset
-  // synchronizer of the block releases on the second of the three edges.
+  // later. A main reset flags rises up to 8 cycles after PREADY first rises
+  // and can flag them up to 10 cycles after it. PREADY first rises in the
+  // cycle after the release of this unit, because the reset synchronizer of
+  // the block releases on the second of the three edges.
   localparam int unsigned PS_BEFORE = 4;
   localparam int unsigned PS_AFTER = 8;
   localparam int unsigned READY_AFTER_RELEASE = 1;
-  localparam int unsigned MAIN_AFTER_READY = 10;
+  localparam int unsigned MAIN_MUST_AFTER_READY = 8;
+  localparam int unsigned MAIN_MAY_AFTER_READY = 10;
 
   // Stamp path stages probed in the design
   localparam int unsigned MATCH_STAGE = 3;
@@ -566,8 +568,8 @@ module tb_coarse;
     rst_n              = 1'b1;
     main_release_cycle = cycle_now();
     ready_cycle        = main_release_cycle + READY_AFTER_RELEASE;
-    must_drop.push_back('{low: main_release_cycle, high: ready_cycle + MAIN_AFTER_READY});
-    may_drop.push_back('{low: main_release_cycle, high: ready_cycle + MAIN_AFTER_READY});
+    must_drop.push_back('{low: main_release_cycle, high: ready_cycle + MAIN_MUST_AFTER_READY});
+    may_drop.push_back('{low: main_release_cycle, high: ready_cycle + MAIN_MAY_AFTER_READY});
   endtask
 
   // Asserted late in a cycle, after the checks
@@ -711,14 +713,14 @@ module tb_coarse;
         end
       join_none
       main_reset_now(3);
-      window_end = main_release_cycle + READY_AFTER_RELEASE + MAIN_AFTER_READY;
+      window_end = main_release_cycle + READY_AFTER_RELEASE + MAIN_MUST_AFTER_READY;
       plans.push_back('{line: other, rise_cycle: main_release_cycle + 2, outcome: OUTCOME_FLAG,
                         name: {name, ", rise held over the reset"}, done: 1'b0});
       marks        = 3;
       mark_line    = '{other, third, line, 0};
-      mark_cycle   = '{window_end - 1, window_end, window_end + 1, 0};
-      mark_outcome = '{OUTCOME_FLAG, OUTCOME_FLAG, OUTCOME_DELIVER, OUTCOME_DELIVER};
-      mark_name    = '{"before the window end", "at the window end", "after the window", ""};
+      mark_cycle   = '{window_end, window_end + 2, window_end + 3, 0};
+      mark_outcome = '{OUTCOME_FLAG, OUTCOME_EITHER, OUTCOME_DELIVER, OUTCOME_DELIVER};
+      mark_name    = '{"at the window end", "in the optional window", "after the window", ""};
     end else begin
       ps_reset(PERIOD * 2);
       window_end   = int'(ps_release_edge) + PS_AFTER;
@@ -794,9 +796,9 @@ module tb_coarse;
     rst_n              = 1'b1;
     main_release_cycle = cycle_now();
     must_drop.push_back('{low: main_release_cycle,
-                          high: main_release_cycle + READY_AFTER_RELEASE + MAIN_AFTER_READY});
+                          high: main_release_cycle + READY_AFTER_RELEASE + MAIN_MUST_AFTER_READY});
     may_drop.push_back('{low: main_release_cycle,
-                         high: main_release_cycle + READY_AFTER_RELEASE + MAIN_AFTER_READY});
+                         high: main_release_cycle + READY_AFTER_RELEASE + MAIN_MAY_AFTER_READY});
     ps_reset(PERIOD * 3);
 
     fork

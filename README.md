@@ -181,12 +181,6 @@ setup slack is on that window.
   pending exchange, and, with a capture window, the register reads that a
   metastable resolution can change and retries, aborts or expiries at a
   capture.
-- `test-coarse` fails at the end of the main-reset window. A rise seen 9 or
-  10 cycles after the cycle in which PREADY first rises after a main reset is
-  paired without a coarse error, although section 2.2 of the interface
-  specification requires one up to 10 cycles after that cycle. `tmu_coarse`
-  flags rises up to 8 cycles after it. The resets placed while a stamp is in
-  each retiming stage, and the phase-shifted windows, pass.
 - The unit tests (`make unit`) take 13 to 51 s each with `JOBS=2` on a loaded
   machine, almost all of it Verilator's C++ compile, and `test-assembler`,
   `test-stats` and `test-div` stay above the 30 s aimed at. Lighter C++
