@@ -118,7 +118,9 @@ where it declares it.
 A measurement carries a coarse error when a line's main-domain rise is seen in
 a cycle from A-4 to B+8 of a phase-shifted reset (A is the cycle after the
 assertion, B the third cycle after the release), or within 10 cycles after
-PREADY first rises after a main reset. The range rules of section 9.1 are
+PREADY first rises after a main reset. The specification leaves the last two
+of those cycles open, and no line can capture an edge outside its guard
+window that early. The range rules of section 9.1 are
 applied as written: the interval is taken modulo 2^42, a femtosecond value
 that does not fit 48 bits is reported as zero, and in modes 5 and 6 the high
 time and the period keep their values when the ratio is out of range.
@@ -1209,6 +1211,129 @@ in the following table.
    * - ``test-stats``
      - statistics, stream output
      - several jobs with long stalls, extreme deviations, record order
+
+``test-coarse`` drives random levels on the three lines with both clocks
+running and checks every stamp pair against a model of the synchronizers of
+both domains. The reset windows of section 2.2 of the specification are
+written in the testbench. After a phase-shifted reset, the rises seen from A-3
+to B+8 must carry a coarse error and those seen in A-4 and B+9 may carry one.
+After a main reset, PREADY first rises in the cycle after ``tmu_coarse``
+leaves reset, so the rises seen up to 9 cycles after that release must carry
+a coarse error and those seen 10 and 11 cycles after it may carry one. Every
+other rise must be paired with the phase-shifted stamp
+of its own edge.
+
+The random traffic is then held, and each reset is placed while a stamp is in
+one stage of its crossing into the main domain. Before the reset is asserted,
+the testbench reads the stage from the design hierarchy and fails if the stamp
+is not there. The stages and the expected outcome of the rise that owns the
+stamp are given in the following table (A as above, T the clock period).
+
+.. list-table:: Resets placed in the stamp crossing of test-coarse
+   :header-rows: 1
+
+   * - Stage
+     - Reset placed
+     - Phase-shifted reset
+     - Main reset
+   * - phase-shifted stamp flop, before the main edge that samples it
+     - 10, 30 and 60 ps and T/2 before that edge
+     - coarse error (rise in A-2 or A-1)
+     - pair dropped
+   * - capture flop, arrival seen
+     - 10 ps and T/2 before the next main edge
+     - coarse error (A-3 or A-2)
+     - pair dropped
+   * - arrival history, before the match
+     - 10 and 30 ps before the edge that starts the match cycle
+     - coarse error (A-3)
+     - pair dropped
+   * - arrival history, in the match cycle
+     - T/2 before the next main edge
+     - either (A-4)
+     - not run
+   * - matched pipeline, waiting for the reset flag
+     - 10 and 60 ps and T/2 before the next main edge
+     - delivered with its stamp (A-5 or A-6)
+     - pair dropped
+
+Each case also places rises on the other lines at the end of the window and
+after it. For a phase-shifted reset these are seen in B+8, which must carry a
+coarse error, and in B+10, which must be delivered. For a main reset a level
+that rises during the reset is seen two cycles after the release, and rises
+are placed 9, 11 and 12 cycles after the release. The first two must carry a
+coarse error, the third may carry one, and the last must be delivered with its
+own stamp, not with the stamp that was crossing when the reset was asserted.
+A rise that is delivered anywhere in the optional windows must carry the stamp
+of its own edge. After the directed
+cases the random traffic resumes. The two counters are compared in every
+cycle from 10 cycles after the release of either reset.
+
+Each unit test builds its own simulator, and nearly all of its time is the C++
+compile of the model and of the Verilator runtime library, which every build
+compiles again. With ``JOBS=2`` on a shared machine at a load of 7 to 16, a
+unit test takes from 13 s (``test-arbiter``) to 40 to 51 s
+(``test-assembler``), and ``test-stats``, ``test-div`` (two builds) and
+``test-cal`` take 28 to 37 s. ``test-cal`` has the longest simulation, about
+3 s.
+
+Lighter optimization of the C++ compile was measured on ``test-assembler``
+and ``test-cal``. Each setting was passed to the model build through
+Verilator's ``-MAKEFLAGS`` option, added to ``VSIM_FLAGS`` on the make command
+line, and the settings were run back to back twice in reversed order. The
+build time is the one that Verilator reports, and the simulation time is the
+wall time of the run. The results are given in the following table.
+
+.. list-table:: Unit test build and simulation times with JOBS=2
+   :header-rows: 1
+
+   * - Setting
+     - ``test-assembler`` build
+     - ``test-cal`` build
+     - ``test-cal`` simulation
+   * - shipped (``OPT_FAST`` and ``OPT_GLOBAL`` at -Os)
+     - 37.5 to 43.4 s
+     - 23.4 to 26.8 s
+     - 2.7 to 3.2 s
+   * - ``OPT_GLOBAL=-O0``
+     - 38.3, 41.4 s
+     - 24.9, 26.9 s
+     - 8.8, 9.1 s
+   * - ``OPT_FAST=-O1 OPT_GLOBAL=-O0``
+     - 38.1, 42.2 s
+     - 24.0, 24.4 s
+     - 7.6, 8.1 s
+   * - ``OPT_FAST=-O0 OPT_GLOBAL=-O0``
+     - 29.9, 31.3 s
+     - 18.0, 19.5 s
+     - 14.7, 15.4 s
+   * - ``OPT_FAST=-O1``
+     - 38.8, 43.0 s
+     - 23.5, 25.5 s
+     - 2.5, 3.3 s
+   * - ``OPT_FAST=-O0``
+     - 32.4, 34.7 s
+     - 21.4, 22.7 s
+     - 7.9, 8.7 s
+   * - ``OPT_GLOBAL=-O1``
+     - 40.2, 41.3 s
+     - 23.9, 26.2 s
+     - 1.7, 2.8 s
+   * - ``OPT_FAST=-O1 OPT_GLOBAL=-O1``
+     - 36.0, 40.6 s
+     - 23.9, 26.6 s
+     - 2.3, 2.4 s
+   * - ``VM_PARALLEL_BUILDS=0`` (one compile unit, no precompiled header)
+     - 39.5, 43.5 s
+     - 22.4, 24.3 s
+     - 2.6, 3.0 s
+
+No setting was kept. Only model code at -O0 shortens the build by more than
+the spread of the runs, by 6 to 13 s on ``test-assembler``, and it makes the
+``test-cal`` simulation 3 to 5 times slower, so that ``test-cal`` as a whole
+takes longer. The runtime library at -O0 alone triples that simulation. The
+settings at -O1 use as much compile time as -Os. The models are already
+built for one thread.
 
 8.2 Proofs
 ----------

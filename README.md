@@ -185,11 +185,12 @@ setup slack is on that window.
   records priority between records. No record is lost and the histogram still
   follows its summary. The case `robust_cal_race` shows it and is listed in
   `dv/tests/known_issues.txt`.
-- `test-coarse` asserts the phase-shifted reset 10, 30 and 60 ps before a main
-  clock edge, but does not check that a phase-shifted stamp is in its
-  retiming stage at that instant.
-- The unit tests take 30 to 55 s each, almost all of it Verilator's C++
-  compile, above the 30 s aimed at.
+- The unit tests (`make unit`) take 13 to 51 s each with `JOBS=2` on a loaded
+  machine, almost all of it Verilator's C++ compile, and `test-assembler`,
+  `test-stats` and `test-div` stay above the 30 s aimed at. Lighter C++
+  optimization was measured and not kept. Model code at -O0 saves 6 to 13 s
+  of the `test-assembler` build but makes the `test-cal` simulation 3 to 5
+  times slower, and -O1 saves nothing (section 8.1 of the verification plan).
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
