@@ -165,8 +165,10 @@ frequency tokens arrive back to back.
 For finding 10, the top-level cases assert ``rst_ps_ni`` T/3 after a main
 clock edge. ``test-coarse`` asserts it at random phases and also 10, 30 and
 60 ps before a main edge, with rises on all three lines, and checks every
-pair against its own reference. The test does not check that a
-phase-shifted stamp is in its retiming stage at that instant.
+pair against its own reference. It also places each reset of either domain
+while a stamp is in each stage of its crossing into the main domain, reads the
+stage from the design before the reset to confirm it, and checks the outcome
+of the rise that owns the stamp.
 
 3. Cases of the Second Reading
 ==============================
@@ -266,7 +268,8 @@ of every RTL file against the specification, which looked for hangs and data
 corruption and found no hang. Case 8 was found by the random capture-window
 cases. Cases 9 to 11 come from directed corner cases written from the
 specification alone and from a proof, and none of them changed the RTL. Case
-12 was found by a robustness case and is open.
+12 was found by a robustness case and is open. Case 13 was found by the reset
+cases of ``test-coarse``.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -398,6 +401,18 @@ specification alone and from a proof, and none of them changed the RTL. Case
        still follows its summary directly. Listed in the README's known
        issues.
      - ``robust_cal_race`` (known issue)
+   * - 13
+     - Main reset, rises seen 9 and 10 cycles after the cycle in which PREADY
+       first rises. The specification required a coarse error on them, and
+       ``tmu_coarse`` flags only the rises up to 8 cycles after that cycle.
+     - none
+     - The rises it does not flag carry the stamps of their own edges, which
+       ``test-coarse`` checks, and no line can capture an edge outside its
+       guard window that soon after a reset (section 6.3). The
+       specification (section 2.2) now lets those two cycles carry the error
+       or not, and the RTL is unchanged.
+     - ``test-coarse`` (rises 9, 11 and 12 cycles after the release of
+       ``tmu_coarse``)
 
 6. Cases of the Retry Review
 ============================

@@ -64,9 +64,9 @@ the first ``clk_i`` edge after the phase-shifted reset synchronizer releases
 (the second ``clk_ps_i`` edge after ``rst_ps_ni`` rises). Every measurement with
 an edge whose main-domain rise is seen in a cycle from A-4 to B+8 carries a
 coarse error and is left out of the statistics. Either bound can move one
-cycle later through synchronizer resolution. A rise seen within 10 cycles
+cycle later through synchronizer resolution. A rise seen within 8 cycles
 after the cycle in which PREADY first rises after a main reset carries the
-same error. The job
+same error, and one seen 9 or 10 cycles after that cycle can carry it. The job
 continues. The phase-shifted counter is reloaded from the main counter when its
 domain leaves reset, and when the main domain leaves reset.
 
