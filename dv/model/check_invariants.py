@@ -125,7 +125,7 @@ class Invariants:
         """Accepted pushes, aborts, flushes, resets, TREADY and read expectations in APB order."""
         regs = self.reset_registers()
         epoch = 0
-        for cycle, index, command in self.model.events:
+        for cycle, index, command in self.model.commands:
             kind = command.kind
             args = command.args
             if kind == "reset":
