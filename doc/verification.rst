@@ -994,6 +994,48 @@ sections and design-review findings that they show.
        reads of STATUS, ERR_INFO, ERR_FLAGS, IRQ_STATUS and MISSED_TRIG
        around captures
      - 4.2, 6.3, 6.4, 12
+   * - ``probe_cal_pass_table``
+     - a pass that finishes during a job which left the queue in it: the job
+       keeps the linear table, a job queued behind it waits for the exchange
+       and measures on the calibrated table, CAL_SWAP in the pass, while the
+       exchange is pending, with a linear standby table and together with
+       PUSH, FLUSH, ABORT and PUSH with CAL_SWAP in one write, CAL_START
+       while a job runs (no hits, CAL_PAUSED), STATUS, CAL_HITS and CAL_DONE
+       around each step, three calibrations with main resets between them
+     - 5, 6.2, 6.5, 7.3, 12
+   * - ``probe_cal_stop_start``
+     - CAL_STOP while idle with a CAL_START in its clear, in a collection,
+       in a pass and after a calibration (CAL_HITS back to zero), CAL_START
+       with CAL_STOP in a collection, CAL_START in a collection and in a
+       pass, CAL_SWAP in a pass with a calibrated standby table and while
+       idle, CAL_DONE and ``irq_o``, exact records of both calibrations
+     - 5, 7.3, 12
+   * - ``probe_cal_stream_drops``
+     - calibration records behind a stall of 4,500 clocks (CAL_PASS set,
+       CAL_DONE and CAL_TABLE_VALID clear until the records leave), then
+       TREADY alternating and low for single cycles every 3, 5 and 7 clocks
+       over the records and over a reporting job
+     - 7.3, 11
+   * - ``probe_cal_summary_held``
+     - summaries and histograms of two jobs held by a stalled stream while
+       an undisturbed calibration runs its pass, sent ahead of its records
+     - 7.3, 11.1
+   * - ``probe_cal_continuous_job``
+     - CAL_CONTINUOUS with the exchange held by a job that left the queue in
+       the pass, the next collection starting after the exchange with
+       CAL_HITS restarted, CAL_CONTINUOUS cleared before its end
+     - 7.3
+   * - ``probe_cal_paused_exact``
+     - oscillator at one phase, so that every hit of a paused collection
+       falls in one bin: collections paused by plain, duty-cycle, triggered,
+       expired and aborted jobs, by back-to-back jobs and by pushes written
+       with CAL_START, FLUSH, ABORT and CAL_STOP, each record checked
+       against an undisturbed collection (invariant checks)
+     - 6.5, 7.3, 12
+   * - ``probe_cal_stop_paused``
+     - CAL_STOP, and CAL_STOP with CAL_START, while a job pauses the
+       collection, the restarted collection exact after the job
+     - 7.3, 12
 
 5.2 Full-Size Runs
 ------------------

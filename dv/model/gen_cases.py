@@ -4626,6 +4626,539 @@ def case_trigger_double(b):
     b.end = last + 300
 
 
+# ----------------------------------------------------------------------------
+# Calibration and stream probes
+# ----------------------------------------------------------------------------
+# A collection ends 2^CAL_HITS_LOG2 clocks after its first hit, which the
+# design takes a few clocks after the CAL_START or the job end that frees the
+# lines. Every read, request and job below keeps at least 100 clocks from
+# those points and from the end of a pass. A pass with records lasts at least
+# its 771 beats, so a job that leaves 150 clocks after the last hit leaves in
+# the pass.
+PROBE_CAL_SLOT = 50
+PROBE_CAL_TIMEOUT = 100_000
+PROBE_CAL_IN_PASS = 150
+PROBE_CAL_AFTER_PASS = 1_100
+PROBE_CAL_EDGES = 1_400
+PROBE_CAL_HITS_HIGH = 0xFF0000
+
+
+def probe_cal_hits(b):
+    return 1 << b.build[1]
+
+
+def probe_cal_start(bus, bits=tm.CMD_CAL_START):
+    """CAL_START written now. Returns the model's cycle of the last hit when nothing holds the lines."""
+    access = bus.at + 1
+    bus.write(tm.REG_CMD, bits)
+    return access + 1 + probe_cal_hits(bus.b)
+
+
+def probe_cal_push(bus, tag, reps=3, report=1, bits=tm.CMD_PUSH, **job):
+    """Stage a propagation-delay job and push it with `bits`. Returns the CMD access cycle."""
+    bus.stage(mode=job.pop("mode", 2), start=job.pop("start", START_CH), stop=job.pop("stop", STOP_CH),
+              reps=reps, timeout=job.pop("timeout", PROBE_CAL_TIMEOUT), tag=tag, report=report, **job)
+    bus.write(tm.REG_CMD, bits)
+    return bus.at - 1
+
+
+def probe_cal_leave(bus, leave, tag, **job):
+    """Push a job that leaves the idle queue in cycle `leave`."""
+    bus.until(leave - tm.PUSH_TO_LEAVE - 11)
+    access = probe_cal_push(bus, tag, **job)
+    if access + tm.PUSH_TO_LEAVE != leave:
+        raise ValueError(f"{bus.b.name}: tag 0x{tag:02x} leaves in {access + tm.PUSH_TO_LEAVE}, not {leave}")
+    return access
+
+
+def probe_cal_pairs(b, first, count):
+    intervals = b.rng.uniform(1e6, 30e6, count)
+    phases = b.rng.uniform(0.1, 0.9, count)
+    return slot_pairs(b, first, count, PROBE_CAL_SLOT, intervals, phases)
+
+
+def probe_cal_reads(bus, *addresses):
+    for address in addresses:
+        mask = PROBE_CAL_HITS_HIGH if address == "hits_low" else 0xFFFFFFFF
+        bus.read(tm.REG_CAL_HITS if address == "hits_low" else address, mask)
+
+
+def probe_cal_main_reset(b, bus, at, length=5):
+    """Main reset, reads after it, and a wait for the end of the histogram clear that follows it."""
+    b.reset(at, "main", length)
+    bus.until(at + length + tm.PREADY_AFTER_RELEASE + 2)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.until(at + length + 2 * tm.CAL_CLEAR_CYCLES)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+
+
+def probe_cal_pass_table(b):
+    """A pass finishing during a job: the running job keeps its table, the next one waits for the exchange."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+
+    # Collection, then job A leaving in the pass and B queued behind it
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    bus.until(150)
+    end = probe_cal_start(bus)
+    bus.wait(100)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low", tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.until(end - 3000)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    probe_cal_leave(bus, end + PROBE_CAL_IN_PASS, 0xA1)
+    probe_cal_push(bus, 0xA2, reps=4)
+    bus.until(end + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_CAL_HITS)
+
+    # A request in the pass is ignored, and one while the finished table
+    # waits gives no second exchange
+    bus.until(end + 400)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_SWAP)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    bus.until(end + PROBE_CAL_AFTER_PASS)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_CAL_HITS)
+    bus.irq()
+    bus.write(tm.REG_CMD, tm.CMD_CAL_SWAP)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, end + PROBE_CAL_EDGES, 3)
+    bus.until(last + 60)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, last + 100, 4)
+
+    # A request during B finds a linear standby table, and C pushed with it
+    # runs on the calibrated table
+    bus.until(last - 100)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_SWAP)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    probe_cal_push(bus, 0xA3, reps=3, bits=tm.CMD_PUSH | tm.CMD_CAL_SWAP)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, last + 100, 3)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+
+    # After a main reset: A2 leaves in the pass, X queues behind it, and one
+    # write flushes X, aborts A2, pushes B2 and requests the exchange that is
+    # already pending. B2 runs on the new table.
+    reset = last + 400
+    probe_cal_main_reset(b, bus, reset)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    end = probe_cal_start(bus)
+    probe_cal_leave(bus, end + PROBE_CAL_IN_PASS, 0xB1, report=1)
+    probe_cal_push(bus, 0xB2)
+    bus.until(end + PROBE_CAL_AFTER_PASS)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    bus.stage(mode=2, start=START_CH, stop=STOP_CH, reps=4, timeout=PROBE_CAL_TIMEOUT, tag=0xB3)
+    bus.write(tm.REG_CMD, tm.CMD_FLUSH | tm.CMD_ABORT | tm.CMD_PUSH | tm.CMD_CAL_SWAP)
+    bus.wait(40)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, end + PROBE_CAL_EDGES, 4)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    # After another reset: CAL_START while Y runs starts the collection
+    # paused with no hits. It runs undisturbed once Y ends, Z leaves in its
+    # pass and W queues behind Z.
+    reset = last + 400
+    probe_cal_main_reset(b, bus, reset)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    leave = bus.at + 20
+    probe_cal_leave(bus, leave, 0xC1)
+    bus.wait(40)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    last = probe_cal_pairs(b, leave + 200, 3)
+    bus.until(last - 100)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    # Y ends about 35 clocks before the end of its last slot, and the hits
+    # resume about 8 clocks later
+    end = last - 27 + probe_cal_hits(b)
+    bus.until(last + 400)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    probe_cal_leave(bus, end + PROBE_CAL_IN_PASS, 0xC2)
+    probe_cal_push(bus, 0xC3)
+    bus.until(end + PROBE_CAL_AFTER_PASS)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    last = probe_cal_pairs(b, end + PROBE_CAL_EDGES, 3)
+    last = probe_cal_pairs(b, last + 100, 3)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    b.end = bus.at + 100
+
+
+def probe_cal_stop_start(b):
+    """CAL_STOP and CAL_START in the clear, the collection, the pass and idle, with exact records."""
+    b.intended.append("CAL_START inside a histogram clear")
+    hits = probe_cal_hits(b)
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+
+    # Stop while idle, and a start inside its clear that waits for the end
+    bus.until(300)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    bus.until(700)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+
+    # Stop in the collection
+    bus.until(20_000)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+    probe_cal_reads(bus, tm.REG_CAL_HITS, tm.REG_STATUS)
+
+    # Start, then start and stop together in the collection, which restarts
+    # after the clear. A start in the restarted collection changes nothing.
+    bus.until(20_400)
+    probe_cal_start(bus)
+    bus.until(40_000)
+    access = bus.at + 1
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START | tm.CMD_CAL_STOP)
+    probe_cal_reads(bus, tm.REG_CAL_HITS, tm.REG_STATUS)
+    end = access + 1 + tm.CAL_CLEAR_CYCLES + hits
+    bus.until(access + 500)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    bus.until(access + 30_000)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    # In the pass and after it
+    bus.until(end + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.until(end + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+    probe_cal_reads(bus, tm.REG_IRQ_STATUS)
+    bus.irq()
+
+    # Stop, start and swap in the pass of a second calibration change nothing
+    end = probe_cal_start(bus)
+    bus.until(end + 100)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+    probe_cal_reads(bus, tm.REG_CAL_HITS, tm.REG_STATUS)
+    bus.until(end + 200)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    bus.until(end + 300)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_SWAP)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    bus.until(end + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+
+    # Stop while idle clears CAL_HITS and keeps the table, a swap while idle
+    # with a calibrated standby table acts at once
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+    probe_cal_reads(bus, tm.REG_CAL_HITS, tm.REG_STATUS)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_SWAP)
+    bus.wait(10)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    # A job on the calibrated table
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, 0xD1, reps=6)
+    last = probe_cal_pairs(b, leave + 100, 6)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    b.end = bus.at + 100
+
+
+def probe_cal_tready_runs(b, runs):
+    """TREADY low for the cycles of `runs`, a list of (first, last) pairs, and high between them."""
+    for first, last in runs:
+        b.tready(first, 0)
+        b.tready(last + 1, 1)
+
+
+def probe_cal_stream_drops(b):
+    """Calibration records through a long stall, alternating TREADY and single-cycle drops."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+
+    # The stream stalls before the last hit and for 4,000 clocks after it.
+    # The calibration is not finished while its records wait.
+    bus.until(150)
+    end = probe_cal_start(bus)
+    b.tready(end - 500, 0)
+    for offset in (1000, 3000):
+        bus.until(end + offset)
+        probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_CAL_HITS)
+        bus.irq()
+    release = end + 4000
+    b.tready(release, 1)
+    bus.until(release + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+
+    # Alternating TREADY, then drops of one cycle every 3, 5 and 7 cycles
+    # with shifting phases, so that a drop meets every beat of the records
+    # and both sides of every record boundary
+    end = probe_cal_start(bus)
+    runs = [(cycle, cycle) for cycle in range(end - 10, end + 700, 2)]
+    runs += [(cycle, cycle) for cycle in range(end + 701, end + 1400, 3)]
+    runs += [(cycle, cycle) for cycle in range(end + 1402, end + 2100, 5)]
+    runs += [(cycle, cycle) for cycle in range(end + 2103, end + 2800, 7)]
+    probe_cal_tready_runs(b, runs)
+    bus.until(end + 3500)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+
+    # A reporting job on the calibrated table with the same drops over its
+    # records, then alternating TREADY
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, 0xE1, reps=12)
+    first = leave + 100
+    last = probe_cal_pairs(b, first, 12)
+    runs = [(cycle, cycle) for cycle in range(first, first + 300, 3)]
+    runs += [(cycle, cycle) for cycle in range(first + 301, last + 100, 2)]
+    probe_cal_tready_runs(b, runs)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    b.end = bus.at + 100
+
+
+def probe_cal_summary_held(b):
+    """Summaries held by a stalled stream go ahead of the calibration records produced after them."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+
+    # Two jobs without measurement records end while the stream is held
+    leave = 80
+    probe_cal_leave(bus, leave, 0xF5, report=0)
+    probe_cal_push(bus, 0xF6, report=0)
+    b.tready(leave + 40, 0)
+    last = probe_cal_pairs(b, leave + 100, 3)
+    last = probe_cal_pairs(b, last + 100, 3)
+
+    # An undisturbed calibration with records while both summaries wait
+    bus.until(last + 300)
+    end = probe_cal_start(bus)
+    bus.until(end + 2000)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_JOBS_DONE)
+    bus.irq()
+    release = end + 3000
+    b.tready(release, 1)
+    bus.until(release + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_JOBS_DONE)
+    bus.irq()
+
+    # A reporting job on the new table while TREADY alternates
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, 0xF7, reps=6)
+    last = probe_cal_pairs(b, leave + 100, 6)
+    b.tready(leave + 50, "rand", 128)
+    b.tready(last + 150, 1)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    b.end = bus.at + 100
+
+
+def probe_cal_continuous_job(b):
+    """Continuous calibration whose exchange waits for a job, and the collection that follows it."""
+    hits = probe_cal_hits(b)
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_CONTINUOUS | CTRL_REPORT)
+    bus.until(150)
+    end = probe_cal_start(bus)
+    probe_cal_leave(bus, end + PROBE_CAL_IN_PASS, 0x71)
+    bus.until(end + PROBE_CAL_AFTER_PASS)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    last = probe_cal_pairs(b, end + PROBE_CAL_EDGES, 3)
+
+    # The exchange at the job's end starts the next collection
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    bus.until(last + 1000)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low", tm.REG_IRQ_STATUS)
+    end = last - 27 + hits
+    bus.until(end + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, 0x72, reps=5)
+    last = probe_cal_pairs(b, leave + 100, 5)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    b.end = bus.at + 100
+
+
+def probe_cal_fixed_phase(b, profiles, margin=2_000):
+    """Oscillator phase, the same at every edge, at least `margin` fs from every tap boundary."""
+    cums = [np.cumsum(delays) for delays in profiles]
+    for phase in range(T // 2, T, 1_000):
+        if all(np.min(np.abs(cum - phase)) >= margin for cum in cums):
+            return phase
+    raise ValueError(f"{b.name}: no oscillator phase clear of the tap boundaries")
+
+
+def probe_cal_paused_exact(b, profiles):
+    """Collections paused by every kind of job and CMD write, with an oscillator at one phase.
+
+    Every hit of such a collection falls in one bin, whatever the pause
+    cycles, so each record must carry the hits of an undisturbed collection
+    and a hit taken from a cleared or measuring line shows in another bin.
+    The tables of paused collections are not predicted, so no job runs on
+    them, and only the records of the jobs on the linear table are exact.
+    """
+    phase = probe_cal_fixed_phase(b, profiles)
+    hits_log2 = b.build[1]
+    text = b.text
+    step = int(round(0.6180339887 * (1 << hits_log2))) | 1
+
+    def fixed(profiles, values=None):
+        return text(profiles, values).replace(f"osc {OSC_PHASE0} {step} {1 << hits_log2}\n", f"osc {phase} 0 1\n")
+
+    b.text = fixed
+    b.options += ["invariants", "exact-cal"]
+    b.intended.append("CAL_START inside a histogram clear")
+    tags = []
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    bus.until(150)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_START)
+
+    def job(at, tag, count=3, **extra):
+        leave = at
+        probe_cal_leave(bus, leave, tag, reps=count, **extra)
+        tags.append(tag)
+        bus.wait(40)
+        probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+        return leave
+
+    # Plain, duty-cycle, trigger-wait, expired and aborted jobs in the first
+    # collection
+    leave = job(4_000, 0x61)
+    last = probe_cal_pairs(b, leave + 100, 3)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+
+    leave = job(12_000, 0x62, mode=5, start=(5, 0, 0, 1))
+    ratio_waveform(b, channel((5, 0, 0, 1)), leave + 100.5, 8)
+    bus.until(leave + 600)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    leave = job(20_000, 0x63, count=2, trig=1, timeout=2_000)
+    bus.until(leave + 200)
+    bus.trigger()
+    last = probe_cal_pairs(b, leave + 300, 2)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    leave = job(28_000, 0x64, count=2, trig=1, timeout=300)
+    bus.until(leave + 700)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    leave = job(36_000, 0x65, count=2)
+    bus.until(leave + 150)
+    bus.write(tm.REG_CMD, tm.CMD_ABORT | tm.CMD_CAL_START)
+    bus.until(leave + 500)
+    probe_cal_reads(bus, tm.REG_STATUS)
+
+    # Two jobs back to back, the second pushed with CAL_START and FLUSH
+    leave = job(44_000, 0x66)
+    probe_cal_push(bus, 0x67, bits=tm.CMD_PUSH | tm.CMD_FLUSH | tm.CMD_CAL_START)
+    tags.append(0x67)
+    last = probe_cal_pairs(b, leave + 100, 3)
+    last = probe_cal_pairs(b, last + 100, 3)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+
+    # The collection has lost about 1,500 clocks to the jobs above and ends
+    # well before the next one. Its table becomes active at once.
+    bus.until(70_000)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+
+    # After a main reset, a second collection started with a push, restarted
+    # by a stop and a start written with a push while a job runs, and paused
+    # once more. These jobs run on the linear table again.
+    probe_cal_main_reset(b, bus, 71_000)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    tags += [0x68, 0x69, 0x6A, 0x6B]
+    # The job leaves a few clocks after the write, and the hits taken before
+    # it are left to the design, so CAL_HITS is only bounded
+    probe_cal_push(bus, 0x68, reps=2, report=0, bits=tm.CMD_PUSH | tm.CMD_CAL_START)
+    bus.wait(20)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    last = probe_cal_pairs(b, bus.at + 100, 2)
+    bus.until(last + 5_000)
+    probe_cal_push(bus, 0x69, reps=2, report=0)
+    bus.wait(20)
+    probe_cal_push(bus, 0x6A, reps=2, report=0, bits=tm.CMD_CAL_STOP | tm.CMD_CAL_START | tm.CMD_PUSH)
+    bus.wait(20)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    last = probe_cal_pairs(b, bus.at + 100, 4)
+    bus.until(last + 20_000)
+    probe_cal_push(bus, 0x6B, reps=2, report=0)
+    bus.wait(20)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, bus.at + 100, 2)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    bus.until(last + 300 + (1 << hits_log2) + 3_000)
+    probe_cal_reads(bus, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS, tm.REG_STATUS)
+    b.options.append("exact-tags=" + ",".join(f"{tag:02x}" for tag in tags))
+    b.end = bus.at + 100
+
+
+def probe_cal_stop_paused(b):
+    """CAL_STOP, and CAL_STOP with CAL_START, while a job pauses the collection."""
+    b.intended.append("CAL_START inside a histogram clear")
+    hits = probe_cal_hits(b)
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    bus.until(150)
+    probe_cal_start(bus)
+
+    # A stop while a job holds the lines abandons the collection, and the
+    # lines stay idle after the job
+    leave = 20_000
+    probe_cal_leave(bus, leave, 0x51)
+    bus.wait(40)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    last = probe_cal_pairs(b, leave + 300, 3)
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+
+    # A new collection, then a stop and a start together while a job holds
+    # the lines. The new collection waits for the clear and the job, and
+    # then takes all its hits undisturbed.
+    bus.until(last + 1000)
+    probe_cal_start(bus)
+    leave = last + 30_000
+    probe_cal_leave(bus, leave, 0x52)
+    bus.wait(40)
+    bus.write(tm.REG_CMD, tm.CMD_CAL_STOP | tm.CMD_CAL_START)
+    probe_cal_reads(bus, tm.REG_CAL_HITS)
+    bus.until(leave + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS)
+    last = probe_cal_pairs(b, leave + 400, 3)
+    end = last - 27 + hits
+    bus.until(last + 300)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low")
+    bus.until(end + 1200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.irq()
+
+    # A job on the new table
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, 0x53, reps=4)
+    last = probe_cal_pairs(b, leave + 100, 4)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    b.end = bus.at + 100
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -4784,6 +5317,19 @@ def case_list(profiles):
          lambda b: robust_window(b, 246, 40_000, 280_000, 40)),
         ("trigger_double", "triggers one cycle after the taking trigger and in the arm cycle",
          case_trigger_double),
+        ("probe_cal_pass_table", "running job keeps its table, queued job waits for the exchange",
+         probe_cal_pass_table),
+        ("probe_cal_stop_start", "CAL_STOP and CAL_START in the clear, collection, pass and idle",
+         probe_cal_stop_start),
+        ("probe_cal_stream_drops", "calibration records through a long stall and single-cycle drops",
+         probe_cal_stream_drops),
+        ("probe_cal_summary_held", "held summaries ahead of later calibration records", probe_cal_summary_held),
+        ("probe_cal_continuous_job", "continuous calibration with its exchange held by a job",
+         probe_cal_continuous_job),
+        ("probe_cal_paused_exact", "paused collections at one oscillator phase, exact hits",
+         lambda b: probe_cal_paused_exact(b, profiles)),
+        ("probe_cal_stop_paused", "CAL_STOP alone and with CAL_START while a job pauses the collection",
+         probe_cal_stop_paused),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

@@ -221,12 +221,15 @@ class Table:
 @dataclass
 class Calibration:
     state: str = "idle"
+    begin: int = 0
     hits: int = 0
     last: int = 0
     exact: bool = True
     paused: bool = False
     done_at: int = 0
     finish_at: int = 0
+    report: bool = False
+    stalled_since: int = None
     table: Table = None
 
 
@@ -408,7 +411,7 @@ class Model:
                 target = min(target, self.cal.last + (1 << self.hits_log2) - self.cal.hits)
             else:
                 target = min(target, self.held_until)
-        if self.cal.state == "pass":
+        if self.cal.state == "pass" and self.cal.stalled_since is None:
             target = min(target, self.cal.finish_at)
         job = self.job
         if job is not None and job.phase != "done":
@@ -472,6 +475,7 @@ class Model:
             return
         if kind == "tready":
             value = 0 if args[0] == "0" else 1
+            self.cal_stall(cycle, value)
             if self.tready and not value:
                 self.tready_zero_since = cycle
             self.tready = value
@@ -579,7 +583,9 @@ class Model:
         wait = job is not None and job.phase == "ready" and job.arm_at is None
         level = len(self.queue)
         value = int(busy) | int(wait) << 1 | level << 2 | int(level == QUEUE_DEPTH) << 6
-        collecting = self.cal.state == "collect"
+        # A start kept through a histogram clear begins its collection when
+        # the clear ends
+        collecting = self.cal.state == "collect" and cycle >= self.cal.begin
         value |= int(collecting) << 7
         value |= int(collecting and self.held_from <= cycle < self.held_until) << 8
         value |= int(self.cal.state == "pass") << 9
@@ -767,7 +773,7 @@ class Model:
         begin = max(cycle + 1, self.clear_until)
         # Oscillator words have no capture window, so the histogram does not
         # depend on the window setting of the case.
-        self.cal = Calibration(state="collect", hits=0, last=begin,
+        self.cal = Calibration(state="collect", begin=begin, hits=0, last=begin,
                                exact=self.macro.osc_is_periodic(self.hits_log2))
         if begin - cycle > 1:
             self.warn(cycle, "CAL_START inside a histogram clear")
@@ -824,7 +830,7 @@ class Model:
                 cal.hits = total
                 self.hits_held = total
                 self.cal_pass(cycle)
-        if cal.state == "pass" and cycle >= cal.finish_at:
+        if cal.state == "pass" and cycle >= cal.finish_at and cal.stalled_since is None:
             self.finished = cal.table
             self.cal = Calibration()
             self.raise_now(StatsEvent(0, IRQ_CAL_DONE))
@@ -856,6 +862,27 @@ class Model:
                                                f"in cycle {cal.done_at}", kind, line, self.hits_log2))
         cal.table = Table("cal", centers, cal.exact)
         cal.finish_at = cycle + (CAL_REPORT_CYCLES if report else CAL_PASS_CYCLES)
+        cal.report = bool(report)
+        if report and not self.tready:
+            cal.stalled_since = cycle
+
+    def cal_stall(self, cycle, ready):
+        """Holds a pass with records while TREADY is held low.
+
+        A calibration with records is finished only when its last beat has
+        been accepted, so every cycle of a stall before the finish moves the
+        finish and the pass bound later by one.
+        """
+        cal = self.cal
+        if cal.state != "pass" or not cal.report:
+            return
+        if not ready and cal.stalled_since is None and cycle < cal.finish_at:
+            cal.stalled_since = cycle
+        elif ready and cal.stalled_since is not None:
+            delay = cycle - cal.stalled_since
+            cal.finish_at += delay
+            self.pass_limit += delay
+            cal.stalled_since = None
 
     def swap_at_boundary(self, cycle):
         job = self.job
