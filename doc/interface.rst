@@ -358,7 +358,8 @@ PSTRB hold.
    * - STATUS
      - 8
      - CAL_PAUSED, collecting but taking no hits, while a job holds the lines
-       and until the settling time after it ends
+       or the lines settle on the oscillator (after a job ends and when a
+       collection starts)
    * - STATUS
      - 9
      - CAL_PASS, from the last hit until the tables are finished, including
