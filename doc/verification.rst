@@ -1573,3 +1573,7 @@ and nine macros that ``make synth`` wrote from this tree.
      - pass, all 26 control output bits known in the 257 cycles from the
        release
      - about 1 min, Icarus build included
+
+The checker of the top-level cases changed after the ``gate-sim`` run (reads
+are now judged against the statistics event window of section 2.3). The case
+file of that run is unchanged, and its output passes the present checker.
