@@ -92,6 +92,15 @@ scripts), with Python 3 and NumPy.
 | `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
 | `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
 
+## Release 1.0
+
+This tree is release 1.0 of the block. Every feature above is in the RTL and
+tested at the top level, `make ci` passes, every unit of `tmu_top` passes its
+layout run of `make pnr` (`make pnr-<unit>`) at 360 MHz at both corners, and
+the netlist of `make synth` passes `make gate-sim` and `make gate-reset`.
+The known issues at the end remain. None of them loses or corrupts data or
+hangs the block.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the
@@ -138,7 +147,7 @@ apart from comments. Slacks are in ps.
 | Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tmu_stats` | this tree | 38,967 | +953.9 | +40.0 | +1468.2 | +8.8 | pass |
-| `tmu_assembler` | before its last one-line change | 37,620 | +956.6 | +14.5 | +1026.6 | +4.6 | pass |
+| `tmu_assembler` | this tree | 37,513 | +958.1 | +30.3 | +1026.9 | +6.5 | pass |
 | `tmu_cal` (nine macros) | this tree | 12,550 | +658.8 | +34.1 | +1038.1 | +3.9 | pass |
 | `tmu_edge_seq` | this tree | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
 | `tmu_stream_out` | this tree | 11,896 | +716.6 | +37.1 | +921.4 | +11.2 | pass |
@@ -156,11 +165,6 @@ setup slack is on that window.
 
 ## Known issues
 
-- `tmu_assembler` has been laid out only from its RTL before the last change
-  to it, which skips the divider for a duty-cycle or frequency measurement
-  with a range error (one line). That run passed with the figures above. Its
-  layout from this tree has not been run, so `make pnr` has not passed on this
-  tree as a whole and release 1.0 is not reached.
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
   every second period. A frequency measurement at 40 MHz is therefore not
