@@ -119,6 +119,7 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
 | cells after synthesis | | 117,510 and 9 macros, 19,474 um^2 | `make synth` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
+| top-level cases against the reference model | | 116 of 117 pass, `robust_cal_race` fails as a listed known issue | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
 | calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
