@@ -1402,12 +1402,12 @@ property is also written as concurrent SVA that runs in the unit tests.
        only with the gate open
      - unbounded, PDR
    * - ``formal-edge-seq``
-     - TIMEOUT up to 15, REPS up to 3, 4-bit counters
+     - TIMEOUT up to 255, REPS up to 15, 4-bit coarse counter
      - a repetition completes or ends the job within TIMEOUT, a trigger wait
        ends within TIMEOUT, a job ends within its budget, the end token
        follows within 9 cycles when a slot is held, a repetition is armed
        only into a free slot
-     - unbounded, k-induction
+     - unbounded, k-induction at depth 11
    * - ``formal-edge-seq-order``
      - sequencer
      - in modes 0 to 2 the stop line is released only after the start line
@@ -1416,6 +1416,11 @@ property is also written as concurrent SVA that runs in the unit tests.
      - calibration control with free RAM data
      - no lookup reads a table that a pass is writing
      - unbounded, k-induction
+
+The induction of ``formal-edge-seq`` closes at depth 11 for TIMEOUT up to 15
+as well as up to 255, because its lemmas tie every captured edge of a busy
+slot, open or done, to its count and stamp pair in flight. The covers of the
+same target run at TIMEOUT up to 15 and REPS up to 3.
 
 8.3 Mutants
 -----------

@@ -2,6 +2,14 @@
 // tmu_edge_seq_formal.sv : free environment for the sequencer progress proof
 // ============================================================================
 
+// Largest TIMEOUT and REPS that the environment hands over
+`ifndef EDGE_SEQ_TIMEOUT_MAX
+`define EDGE_SEQ_TIMEOUT_MAX 15
+`endif
+`ifndef EDGE_SEQ_REPS_MAX
+`define EDGE_SEQ_REPS_MAX 3
+`endif
+
 module tmu_edge_seq_formal
   import tmu_pkg::*;
 (
@@ -29,8 +37,8 @@ module tmu_edge_seq_formal
 );
 
   localparam int unsigned COARSE_W = 4;
-  localparam int unsigned TIMEOUT_MAX = 15;
-  localparam int unsigned REPS_MAX = 3;
+  localparam int unsigned TIMEOUT_MAX = `EDGE_SEQ_TIMEOUT_MAX;
+  localparam int unsigned REPS_MAX = `EDGE_SEQ_REPS_MAX;
 
   // ==========================================================================
   // Sequencer

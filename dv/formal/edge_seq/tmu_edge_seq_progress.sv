@@ -244,12 +244,21 @@ module tmu_edge_seq_progress
                             : (rep_open_q && used_i[line] && !captured_i[line] && after_previous);
   end
 
-  // The struct puts captured, count_done and pair_done in its top three bits
+  // The struct puts captured, count_done and pair_done in its top three bits.
+  // The lemma covers the open slot as well as done ones. Without it an open
+  // repetition's edges are free at the start of the induction window, and the
+  // proof only closed at a depth beyond TIMEOUT.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       for (int line = 0; line < NUM_LINES; line++) begin
+        logic captured;
+        logic count_done;
+        logic pair_done;
         logic count_flight;
         logic pair_flight;
+        captured     = edge_i[slot][line][EDGE_W-1];
+        count_done   = edge_i[slot][line][EDGE_W-2];
+        pair_done    = edge_i[slot][line][EDGE_W-3];
         count_flight = 1'b0;
         pair_flight  = match_pend_i[line] && (match_slot_i[line] == SLOT_W'(slot));
         for (int stage = 0; stage < CNT_STAGES; stage++) begin
@@ -258,10 +267,10 @@ module tmu_edge_seq_progress
         for (int stage = 0; stage < PAIR_LAT; stage++) begin
           pair_flight |= pair_valid_i[line][stage] && (pair_slot_i[line][stage] == SLOT_W'(slot));
         end
-        slot_pending_ok[slot][line] = !(slot_busy_i[slot] && slot_done_i[slot] && used_i[line])
-                                    || (edge_i[slot][line][EDGE_W-1]
-                                        && (edge_i[slot][line][EDGE_W-2] || count_flight)
-                                        && (edge_i[slot][line][EDGE_W-3] || pair_flight));
+        slot_pending_ok[slot][line] = !slot_busy_i[slot]
+                                    || ((captured || !(slot_done_i[slot] && used_i[line]))
+                                        && (!captured || ((count_done || count_flight)
+                                                          && (pair_done || pair_flight))));
       end
     end
   end

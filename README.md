@@ -166,9 +166,10 @@ setup slack is on that window.
   every second period. A frequency measurement at 40 MHz is therefore not
   possible, and the divider-limited credit case is tested at the fastest legal
   rate (`freq_fastest`) and in the assembler unit test.
-- The job-progress proof (`make formal-edge-seq`) is unbounded but at small
-  sizes (TIMEOUT up to 15, REPS up to 3). A run at TIMEOUT up to 255 did not
-  close.
+- The job-progress proof (`make formal-edge-seq`) is unbounded at TIMEOUT up
+  to 255 and REPS up to 15, not at the full 32-bit TIMEOUT and 16-bit REPS.
+  Its induction step at those widths, and at 16-bit TIMEOUT with 8-bit REPS,
+  was stopped undecided after 10 minutes.
 - The cases compared exactly with the reference model leave out stimulus
   whose outcome it cannot predict: a main reset with TREADY high during a
   calibration record, a CAL_SWAP close to the end of a pass or random TREADY
