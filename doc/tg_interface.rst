@@ -915,9 +915,12 @@ whose C0 search was not written leaves its drive channels not run. A pin
 whose search ended early keeps strobing at its last b until the phase ends,
 and its returns are ignored.
 
-Between the steps, the gap vectors leave time for the last returns of a step,
-which arrive at most LEAD + P_c + 9 cycles after its last sample vector is
-issued, before the next step's first vector is issued 3·P_c after it.
+A step decides in cycle g + P_c - 4, where g is the issue cycle of its second
+gap vector. Its returns arrive at most LEAD + P_c + 9 cycles after its last
+sample vector is issued, which is before the decision for CAL_PERIOD of 12 or
+more, and the next step's first vector is issued 3·P_c after that sample
+vector, with the new search time. A decision in or after the abort cycle of an
+aborted calibration is not taken.
 
 12. Timing Macro Contract
 =========================
