@@ -5,6 +5,7 @@
 SHELL        := /bin/bash
 BUILD        ?= build
 RTL_F        := rtl/tmu.f
+TG_F         := rtl/tg.f
 RTL_SRCS     := $(shell grep -v '^+' $(RTL_F))
 VERILATOR    ?= verilator
 PYTHON       ?= python3
@@ -32,6 +33,8 @@ TOP_TESTS  :=
 -include dv/tests/targets.mk
 -include dv/coverage/coverage.mk
 -include dv/gate/gate.mk
+-include dv/tg/tg.mk
+-include dv/tg/unit/*/unit.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
@@ -46,9 +49,11 @@ formal: $(FORMAL_TESTS)
 # ----------------------------------------------------------------------------
 lint:
 	bash scripts/lint.sh $(RTL_F) $(BUILD)/lint
+	bash scripts/lint.sh $(TG_F) $(BUILD)/lint_tg tmu_tg_top
 
 elab:
 	bash scripts/elab.sh $(RTL_F) $(BUILD)/elab
+	bash scripts/elab.sh $(TG_F) $(BUILD)/elab_tg tmu_tg_top
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
