@@ -797,7 +797,7 @@ module tmu_tg_regs
               clk_i, rst_ni)
   `TMU_ASSERT(a_pready_low_in_reset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `TMU_ASSERT(a_slverr_in_access, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
-  `TMU_ASSERT(a_rdata_in_access, (prdata_o != '0) |-> psel_i && penable_i && pready_o, clk_i,
+  `TMU_ASSERT(a_rdata_in_access, (prdata_o != '0) |-> psel_i && penable_i && !pwrite_i, clk_i,
               rst_ni)
 
   // Table handshake
