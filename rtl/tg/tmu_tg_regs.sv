@@ -232,8 +232,7 @@ module tmu_tg_regs
 
   logic            [CMD_W-1:0]                     cmd_bits;
   logic                                            cmd_refused;
-  logic                                            cal_window_ok;
-  logic            [CAL_TIME_W-1:0]                cal_period_time;
+  logic                                            cal_window_ok_q;
 
   logic            [APB_DATA_W-1:0]                period_merged;
   logic            [APB_DATA_W-1:0]                deskew_current;
@@ -248,10 +247,15 @@ module tmu_tg_regs
   logic                                            cal_period_error;
   logic                                            cal_samples_error;
 
+  logic            [CAL_PERIOD_W-1:0]              cal_period_d;
   logic            [CAL_PERIOD_W-1:0]              cal_period_q;
+  logic            [CAL_SAMPLES_W-1:0]             cal_samples_d;
   logic            [CAL_SAMPLES_W-1:0]             cal_samples_q;
+  logic            [OFFSET_W-1:0]                  cal_nom_cmp_d;
   logic            [OFFSET_W-1:0]                  cal_nom_cmp_q;
+  logic            [OFFSET_W-1:0]                  cal_nom_drv_d;
   logic            [OFFSET_W-1:0]                  cal_nom_drv_q;
+  logic                                            ref_enable_d;
   logic                                            ref_enable_q;
 
   logic                                            counts_clear;
@@ -387,24 +391,18 @@ module tmu_tg_regs
                              (cal_period_merged > APB_DATA_W'({CAL_PERIOD_W{1'b1}}));
   assign cal_samples_error = (cal_samples_merged > APB_DATA_W'(CAL_SAMPLES_MAX));
 
-  // Calibration window of section 11.1, on the current registers
-  assign cal_period_time = CAL_TIME_W'({cal_period_q, STEP_W'(0)});
-  assign cal_window_ok   = (CAL_TIME_W'(cal_nom_cmp_q) >= CMP_MARGIN) &&
-                           (CAL_TIME_W'(cal_nom_cmp_q) + CMP_MARGIN <= cal_period_time) &&
-                           (CAL_TIME_W'(cal_nom_drv_q) >= DRV_MARGIN) &&
-                           (CAL_TIME_W'(cal_nom_drv_q) + DRV_MARGIN <= cal_period_time);
 
   // Commands
   assign cmd_bits = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
 
   always_comb begin
     cmd_refused = 1'b0;
-    if (!$onehot0(cmd_bits)) begin
+    if ((cmd_bits & (cmd_bits - 1'b1)) != '0) begin
       cmd_refused = 1'b1;
     end else if (cmd_bits[CMD_ARM]) begin
       cmd_refused = !idle;
     end else if (cmd_bits[CMD_CAL_ARM]) begin
-      cmd_refused = !idle || !cal_window_ok;
+      cmd_refused = !idle || !cal_window_ok_q;
     end else if (cmd_bits[CMD_START]) begin
       cmd_refused = (state_i != ST_ARMED) && (state_i != ST_CAL_ARMED);
     end
@@ -496,29 +494,58 @@ module tmu_tg_regs
   // ==========================================================================
   // Calibration registers
   // ==========================================================================
+  always_comb begin
+    cal_period_d  = cal_period_q;
+    cal_samples_d = cal_samples_q;
+    cal_nom_cmp_d = cal_nom_cmp_q;
+    cal_nom_drv_d = cal_nom_drv_q;
+    ref_enable_d  = ref_enable_q;
+    if (write_sel[SEL_CAL_PERIOD]) begin
+      cal_period_d = cal_period_merged[CAL_PERIOD_W-1:0];
+    end
+    if (write_sel[SEL_CAL_SAMPLES]) begin
+      cal_samples_d = cal_samples_merged[CAL_SAMPLES_W-1:0];
+    end
+    if (write_sel[SEL_CAL_NOM_CMP]) begin
+      cal_nom_cmp_d = cal_nom_cmp_merged;
+    end
+    if (write_sel[SEL_CAL_NOM_DRV]) begin
+      cal_nom_drv_d = cal_nom_drv_merged;
+    end
+    if (write_sel[SEL_CAL_CTRL] && pstrb_i[0]) begin
+      ref_enable_d = pwdata_i[0];
+    end
+  end
+
+  // Window of a calibration, nominal times against CAL_PERIOD
+  function automatic logic cal_window(input logic [CAL_PERIOD_W-1:0] period,
+                                      input logic [OFFSET_W-1:0] nom_compare,
+                                      input logic [OFFSET_W-1:0] nom_drive);
+    logic [CAL_TIME_W-1:0] period_time;
+    period_time = CAL_TIME_W'({period, STEP_W'(0)});
+    return (CAL_TIME_W'(nom_compare) >= CMP_MARGIN) &&
+           (CAL_TIME_W'(nom_compare) + CMP_MARGIN <= period_time) &&
+           (CAL_TIME_W'(nom_drive) >= DRV_MARGIN) &&
+           (CAL_TIME_W'(nom_drive) + DRV_MARGIN <= period_time);
+  endfunction
+
+  // The window check is kept in a flop, off the path from the bus to PSLVERR.
+  // It follows every write, so a CAL_ARM always sees the current registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cal_period_q  <= CAL_PERIOD_RESET;
-      cal_samples_q <= CAL_SAMPLES_RESET;
-      cal_nom_cmp_q <= CAL_NOM_CMP_RESET;
-      cal_nom_drv_q <= CAL_NOM_DRV_RESET;
-      ref_enable_q  <= 1'b0;
+      cal_period_q    <= CAL_PERIOD_RESET;
+      cal_samples_q   <= CAL_SAMPLES_RESET;
+      cal_nom_cmp_q   <= CAL_NOM_CMP_RESET;
+      cal_nom_drv_q   <= CAL_NOM_DRV_RESET;
+      ref_enable_q    <= 1'b0;
+      cal_window_ok_q <= cal_window(CAL_PERIOD_RESET, CAL_NOM_CMP_RESET, CAL_NOM_DRV_RESET);
     end else begin
-      if (write_sel[SEL_CAL_PERIOD]) begin
-        cal_period_q <= cal_period_merged[CAL_PERIOD_W-1:0];
-      end
-      if (write_sel[SEL_CAL_SAMPLES]) begin
-        cal_samples_q <= cal_samples_merged[CAL_SAMPLES_W-1:0];
-      end
-      if (write_sel[SEL_CAL_NOM_CMP]) begin
-        cal_nom_cmp_q <= cal_nom_cmp_merged;
-      end
-      if (write_sel[SEL_CAL_NOM_DRV]) begin
-        cal_nom_drv_q <= cal_nom_drv_merged;
-      end
-      if (write_sel[SEL_CAL_CTRL] && pstrb_i[0]) begin
-        ref_enable_q <= pwdata_i[0];
-      end
+      cal_period_q    <= cal_period_d;
+      cal_samples_q   <= cal_samples_d;
+      cal_nom_cmp_q   <= cal_nom_cmp_d;
+      cal_nom_drv_q   <= cal_nom_drv_d;
+      ref_enable_q    <= ref_enable_d;
+      cal_window_ok_q <= cal_window(cal_period_d, cal_nom_cmp_d, cal_nom_drv_d);
     end
   end
 
@@ -539,27 +566,27 @@ module tmu_tg_regs
   assign counts_clear = cmd_o.arm || cmd_o.cal_arm;
   assign result_fail  = res_valid_i && (res_data_i.fail != '0);
 
+  // The increments start from the flops, and the clear selects late
   always_comb begin
-    vector_count_d      = counts_clear ? '0 : vector_count_q;
-    result_count_d      = counts_clear ? '0 : result_count_q;
-    fail_count_d        = counts_clear ? '0 : fail_count_q;
-    first_fail_valid_d  = counts_clear ? 1'b0 : first_fail_valid_q;
-    first_fail_mask_d   = counts_clear ? '0 : first_fail_mask_q;
-    first_fail_vector_d = counts_clear ? '0 : first_fail_vector_q;
-
-    if (result_fail && !first_fail_valid_d) begin
+    vector_count_d      = vector_count_q + SEQ_W'(issue_valid_i);
+    result_count_d      = result_count_q + SEQ_W'(res_valid_i);
+    fail_count_d        = fail_count_q + SEQ_W'(result_fail);
+    first_fail_valid_d  = first_fail_valid_q;
+    first_fail_mask_d   = first_fail_mask_q;
+    first_fail_vector_d = first_fail_vector_q;
+    if (result_fail && !first_fail_valid_q) begin
       first_fail_valid_d  = 1'b1;
       first_fail_mask_d   = res_data_i.fail;
-      first_fail_vector_d = result_count_d;
+      first_fail_vector_d = result_count_q;
     end
-    if (issue_valid_i) begin
-      vector_count_d = vector_count_d + 1'b1;
-    end
-    if (res_valid_i) begin
-      result_count_d = result_count_d + 1'b1;
-    end
-    if (result_fail) begin
-      fail_count_d = fail_count_d + 1'b1;
+
+    if (counts_clear) begin
+      vector_count_d      = SEQ_W'(issue_valid_i);
+      result_count_d      = SEQ_W'(res_valid_i);
+      fail_count_d        = SEQ_W'(result_fail);
+      first_fail_valid_d  = result_fail;
+      first_fail_mask_d   = result_fail ? res_data_i.fail : '0;
+      first_fail_vector_d = '0;
     end
   end
 
