@@ -87,6 +87,26 @@ synth:
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(SYN_BUILD)
 
+# Timing generator, the same flow and timing script on its own configuration
+TG_SYN_BUILD := $(abspath $(BUILD))/syn_tg
+TG_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+                WORK_HOME=$(TG_SYN_BUILD) TMU_SRC=$(TG_SYN_BUILD)/src
+
+.PHONY: synth-tg
+synth-tg:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(TG_SYN_BUILD)
+	mkdir -p $(TG_SYN_BUILD)/src $(TG_SYN_BUILD)/sta
+	cp -r rtl $(TG_SYN_BUILD)/src/
+	TMPDIR=/tmp $(TG_SYN_FLOW) synth
+	set -o pipefail; \
+	WC_LIB_FILES="$$($(TG_SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(TG_SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	STA_NETLIST=$(TG_SYN_BUILD)/results/asap7/tg/base/1_2_yosys.v STA_TOP=tmu_tg_top \
+	STA_SDC=$(abspath syn/tg.sdc) STA_REPORTS=$(TG_SYN_BUILD)/sta \
+	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(TG_SYN_BUILD)/sta.log
+	$(PYTHON) scripts/synth_report.py $(TG_SYN_BUILD) --top tmu_tg_top --nickname tg
+
 # ----------------------------------------------------------------------------
 # Layout of every unit on ASAP7
 # ----------------------------------------------------------------------------

@@ -104,10 +104,13 @@ def negative(value):
 # ----------------------------------------------------------------------------
 parser = argparse.ArgumentParser(description="Summarize the synthesis and timing reports.")
 parser.add_argument("build", type=Path, help="synthesis build folder (build/syn)")
-build = parser.parse_args().build
+parser.add_argument("--top", default="tmu_top", help="top module of the run")
+parser.add_argument("--nickname", default="tmu", help="design nickname of the flow configuration")
+arguments = parser.parse_args()
+build = arguments.build
 sta = build / "sta"
 try:
-    stat = build / "reports/asap7/tmu/base/synth_stat.txt"
+    stat = build / f"reports/asap7/{arguments.nickname}/base/synth_stat.txt"
     text = "\n".join(line for _, line in read(stat))
     cells = re.search(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells$", text, re.M)
     area = re.search(r"Chip area for (?:top )?module '\\?\S+':\s*([\d.]+)", text)
@@ -156,7 +159,7 @@ except ReportError as error:
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-print("Synthesis of tmu_top on ASAP7")
+print(f"Synthesis of {arguments.top} on ASAP7")
 print(f"  {'cells':<24}{int(cells.group(1)):>12}")
 print(f"  {'area (um^2)':<24}{float(area.group(1)):>12.1f}")
 print(f"  {'macros':<24}{sum(macros.values()):>12}  "

@@ -26,8 +26,12 @@ foreach corner $corners {
   }
 }
 
+set top tmu_top
+if {[info exists ::env(STA_TOP)]} {
+  set top $::env(STA_TOP)
+}
 read_verilog $::env(STA_NETLIST)
-link_design tmu_top
+link_design $top
 read_sdc $::env(STA_SDC)
 
 # ----------------------------------------------------------------------------
@@ -107,14 +111,17 @@ proc capture_points {clock} {
   return [all_registers -clock $clock -data_pins]
 }
 
+# A design without the phase-shifted clock keeps its class sections empty.
 set class_names {clk->clk clk->clk_ps clk_ps->clk clk_ps->clk_ps in->reg reg->out}
 set class_args [dict create \
   clk->clk       [list -from [launch_points clk]    -to [capture_points clk]] \
-  clk->clk_ps    [list -from [launch_points clk]    -to [capture_points clk_ps]] \
-  clk_ps->clk    [list -from [launch_points clk_ps] -to [capture_points clk]] \
-  clk_ps->clk_ps [list -from [launch_points clk_ps] -to [capture_points clk_ps]] \
   in->reg        [list -from [all_inputs -no_clocks]] \
   reg->out       [list -to [all_outputs]]]
+if {[llength [get_clocks -quiet clk_ps]] > 0} {
+  dict set class_args clk->clk_ps    [list -from [launch_points clk]    -to [capture_points clk_ps]]
+  dict set class_args clk_ps->clk    [list -from [launch_points clk_ps] -to [capture_points clk]]
+  dict set class_args clk_ps->clk_ps [list -from [launch_points clk_ps] -to [capture_points clk_ps]]
+}
 
 # ----------------------------------------------------------------------------
 # Reports
@@ -138,6 +145,9 @@ foreach corner $corners {
     file delete -force $path
     foreach class $class_names {
       write_title $path "class $class"
+      if {![dict exists $class_args $class]} {
+        continue
+      }
       report_checks -scenes $corner -path_delay $delay \
         {*}[dict get $class_args $class] \
         -group_path_count 1 -endpoint_path_count 1 -digits 1 -no_line_splits >> $path
