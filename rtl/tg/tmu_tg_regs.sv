@@ -203,10 +203,9 @@ module tmu_tg_regs
   logic            [SEL_W-1:0]                     sel_q;
   logic                                            pready_q;
 
-  logic            [PIN_W-1:0]                     bus_pin;
-  logic            [CHAN_W-1:0]                    bus_chan;
-  logic            [SET_W-1:0]                     bus_set;
-  logic            [WORD_SEL_W-1:0]                bus_word;
+  logic            [APB_ADDR_W-1:0]                addr_q;
+  logic            [PIN_W-1:0]                     table_pin;
+  logic            [SET_W-1:0]                     period_set;
   logic            [PIN_W-1:0]                     timing_pin;
   logic            [SET_W-1:0]                     timing_set;
   logic            [WORD_SEL_W-1:0]                timing_word;
@@ -223,6 +222,7 @@ module tmu_tg_regs
   logic                                            busy_error;
   logic                                            value_error;
   logic                                            access_error;
+  logic                                            read_error;
   logic                                            write_ok;
   // Read-only targets leave their write enables unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -319,32 +319,31 @@ module tmu_tg_regs
     end
   end
 
-  // The decode is registered and used in the access phase, because PADDR is
-  // held from the setup phase on. PREADY stays low in reset and in the first
-  // clock after it.
+  // The decode and the address are registered and used in the access phase,
+  // because PADDR is held from the setup phase on. This keeps the read muxes
+  // off the paths from the bus inputs. PREADY stays low in reset and in the
+  // first clock after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
       sel_q    <= '0;
+      addr_q   <= '0;
     end else begin
       pready_q <= 1'b1;
       sel_q    <= sel_d;
+      addr_q   <= paddr_i;
     end
   end
 
   // Indices within the regions
-  assign timing_pin     = paddr_i[TIMING_PIN_LSB+:PIN_W] - TIMING_FIRST_PIN;
-  assign timing_set     = paddr_i[TIMING_SET_LSB+:SET_W];
-  assign timing_word    = paddr_i[WORD_LSB+:WORD_SEL_W];
-  assign deskew_pin     = paddr_i[DESKEW_PIN_LSB+:PIN_W];
-  assign deskew_chan    = paddr_i[WORD_LSB+:CHAN_W];
-  assign cal_status_pin = paddr_i[WORD_LSB+:PIN_W];
-  assign bus_set        = paddr_i[WORD_LSB+:SET_W];
-
-  // Pin and channel of the table being addressed
-  assign bus_pin  = sel_q[SEL_TIMING] ? timing_pin : deskew_pin;
-  assign bus_chan = deskew_chan;
-  assign bus_word = timing_word;
+  assign timing_pin     = addr_q[TIMING_PIN_LSB+:PIN_W] - TIMING_FIRST_PIN;
+  assign timing_set     = addr_q[TIMING_SET_LSB+:SET_W];
+  assign timing_word    = addr_q[WORD_LSB+:WORD_SEL_W];
+  assign deskew_pin     = addr_q[DESKEW_PIN_LSB+:PIN_W];
+  assign deskew_chan    = addr_q[WORD_LSB+:CHAN_W];
+  assign cal_status_pin = addr_q[WORD_LSB+:PIN_W];
+  assign period_set     = addr_q[WORD_LSB+:SET_W];
+  assign table_pin      = timing_pin;
 
   // ==========================================================================
   // Access checks
@@ -427,22 +426,22 @@ module tmu_tg_regs
   end
 
   assign access_error = address_error || read_only_error || busy_error || value_error;
+  assign read_error   = address_error || (!idle && sel_q[SEL_TIMING]);
 
   // TIMING accesses wait for the pin slice, every other access completes at once
-  assign table_access = access && sel_q[SEL_TIMING] && !access_error &&
-                        (!pwrite_i || strobed_write);
+  assign table_access = access && sel_q[SEL_TIMING] && idle && (!pwrite_i || strobed_write);
   assign write_ok     = access && pwrite_i && !access_error;
   assign write_sel    = write_ok ? sel_q : '0;
 
   // ==========================================================================
   // APB response
   // ==========================================================================
-  assign pready_o  = pready_q && (!table_access || table_ready_i[bus_pin]);
+  assign pready_o  = pready_q && (!table_access || table_ready_i[table_pin]);
   assign pslverr_o = access && access_error;
 
   always_comb begin
     prdata_o = '0;
-    if (access && !pwrite_i && !access_error) begin
+    if (access && !pwrite_i && !read_error) begin
       prdata_o = read_data;
     end
   end
@@ -460,12 +459,12 @@ module tmu_tg_regs
     end
   end
 
-  assign period_rd_set_o = bus_set;
+  assign period_rd_set_o = period_set;
 
   always_comb begin
     period_wr_o       = '0;
     period_wr_o.valid = write_sel[SEL_PERIOD] && strobed_write;
-    period_wr_o.set   = bus_set;
+    period_wr_o.set   = period_set;
     period_wr_o.value = period_merged;
   end
 
@@ -474,7 +473,7 @@ module tmu_tg_regs
       deskew_valid[pin]      = write_sel[SEL_DESKEW] && strobed_write &&
                                (deskew_pin == PIN_W'(pin));
       deskew_wr_o[pin].valid = deskew_valid[pin];
-      deskew_wr_o[pin].chan  = bus_chan;
+      deskew_wr_o[pin].chan  = deskew_chan;
       deskew_wr_o[pin].value = deskew_merged[DESKEW_W-1:0];
     end
   end
@@ -484,9 +483,9 @@ module tmu_tg_regs
     table_req_o       = '0;
     table_req_o.valid = table_access;
     table_req_o.write = pwrite_i;
-    table_req_o.pin   = bus_pin;
+    table_req_o.pin   = table_pin;
     table_req_o.set   = timing_set;
-    table_req_o.word  = bus_word;
+    table_req_o.word  = timing_word;
     table_req_o.strb  = pwrite_i ? pstrb_i : '0;
     table_req_o.wdata = pwdata_i;
   end
@@ -785,7 +784,7 @@ module tmu_tg_regs
   end
 
   // Reserved bits of a timing word read as zero whatever the RAM holds
-  assign timing_mask = (bus_word == WORD_SEL_W'(CONFIG_WORD)) ? APB_DATA_W'((1 << CONFIG_BITS) - 1) :
+  assign timing_mask = (timing_word == WORD_SEL_W'(CONFIG_WORD)) ? APB_DATA_W'((1 << CONFIG_BITS) - 1) :
                                                                 APB_DATA_W'((1 << OFFSET_W) - 1);
 
   always_comb begin
@@ -794,7 +793,7 @@ module tmu_tg_regs
     read_value[SEL_CAL_STATUS]      = APB_DATA_W'(cal_status_i[cal_status_pin]);
     read_value[SEL_PERIOD]          = period_rd_data_i;
     read_value[SEL_DESKEW]          = deskew_current;
-    read_value[SEL_TIMING]          = table_rdata_i[bus_pin] & timing_mask;
+    read_value[SEL_TIMING]          = table_rdata_i[table_pin] & timing_mask;
   end
 
   // One-hot AND-OR from the registered decode
@@ -832,6 +831,7 @@ module tmu_tg_regs
               table_req_o.valid && $stable(table_req_o), clk_i, rst_ni)
   `TMU_ASSERT(a_table_idle, table_req_o.valid |-> idle, clk_i, rst_ni)
   `TMU_ASSERT(a_table_no_error, table_req_o.valid |-> !pslverr_o, clk_i, rst_ni)
+  `TMU_ASSERT(a_address_held, access |-> (paddr_i == addr_q), clk_i, rst_ni)
 
   // Outputs of one write
   `TMU_ASSERT(a_cmd_one_hot, $onehot0(cmd_o), clk_i, rst_ni)
