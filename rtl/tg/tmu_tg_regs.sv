@@ -407,9 +407,9 @@ module tmu_tg_regs
     end
   end
 
-  // A write with no strobe to a mapped address is a no-op without error,
-  // also on a read-only register or a table outside IDLE.
-  assign address_error   = (sel_q == '0);
+  // A write with no strobe changes nothing and never fails, whatever the
+  // address, the register or the state.
+  assign address_error   = (sel_q == '0) && (!pwrite_i || strobed_write);
   assign read_only_error = strobed_write && ((sel_q & READ_ONLY) != '0);
   assign busy_error      = !idle && ((strobed_write && ((sel_q & TABLES) != '0)) ||
                                      (!pwrite_i && sel_q[SEL_TIMING]));
