@@ -58,32 +58,33 @@ module tmu_tg_regs
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;
+  localparam int unsigned STRB_W      = APB_DATA_W / 8;
+  localparam int unsigned WORD_LSB    = 2;
+  localparam int unsigned WORD_ADDR_W = APB_ADDR_W - WORD_LSB;
 
   // Targets of the address decode, single registers first
   typedef enum logic [4:0] {
-    SEL_ID            = 5'd0,
-    SEL_CTRL          = 5'd1,
-    SEL_STATUS        = 5'd2,
-    SEL_IRQ_EN        = 5'd3,
-    SEL_IRQ_FLAGS     = 5'd4,
-    SEL_ERR_INFO      = 5'd5,
-    SEL_ERR_VECTOR    = 5'd6,
-    SEL_VECTOR_COUNT  = 5'd7,
-    SEL_RESULT_COUNT  = 5'd8,
-    SEL_FAIL_COUNT    = 5'd9,
-    SEL_FIRST_FAIL    = 5'd10,
-    SEL_FIRST_FAIL_V  = 5'd11,
-    SEL_CAL_PERIOD    = 5'd12,
-    SEL_CAL_SAMPLES   = 5'd13,
-    SEL_CAL_NOM_CMP   = 5'd14,
-    SEL_CAL_NOM_DRV   = 5'd15,
-    SEL_CAL_CTRL      = 5'd16,
-    SEL_CAL_STATUS    = 5'd17,
-    SEL_PERIOD        = 5'd18,
-    SEL_DESKEW        = 5'd19,
-    SEL_TIMING        = 5'd20
+    SEL_ID           = 5'd0,
+    SEL_CTRL         = 5'd1,
+    SEL_STATUS       = 5'd2,
+    SEL_IRQ_EN       = 5'd3,
+    SEL_IRQ_FLAGS    = 5'd4,
+    SEL_ERR_INFO     = 5'd5,
+    SEL_ERR_VECTOR   = 5'd6,
+    SEL_VECTOR_COUNT = 5'd7,
+    SEL_RESULT_COUNT = 5'd8,
+    SEL_FAIL_COUNT   = 5'd9,
+    SEL_FIRST_FAIL   = 5'd10,
+    SEL_FIRST_FAIL_V = 5'd11,
+    SEL_CAL_PERIOD   = 5'd12,
+    SEL_CAL_SAMPLES  = 5'd13,
+    SEL_CAL_NOM_CMP  = 5'd14,
+    SEL_CAL_NOM_DRV  = 5'd15,
+    SEL_CAL_CTRL     = 5'd16,
+    SEL_CAL_STATUS   = 5'd17,
+    SEL_PERIOD       = 5'd18,
+    SEL_DESKEW       = 5'd19,
+    SEL_TIMING       = 5'd20
   } sel_e;
 
   localparam int unsigned SINGLE_REGS = int'(SEL_CAL_CTRL) + 1;
@@ -98,23 +99,26 @@ module tmu_tg_regs
       (1 << SEL_PERIOD) | (1 << SEL_DESKEW) | (1 << SEL_TIMING));
 
   // Address regions
-  localparam logic [APB_ADDR_W-1:0] CAL_STATUS_END = ADDR_CAL_STATUS + APB_ADDR_W'(4 * TG_PINS);
-  localparam logic [APB_ADDR_W-1:0] PERIOD_END     = ADDR_PERIOD + APB_ADDR_W'(4 * TG_SETS);
-  localparam int unsigned DESKEW_PIN_STRIDE        = 32;
-  localparam logic [APB_ADDR_W-1:0] DESKEW_END     =
+  localparam int unsigned DESKEW_PIN_STRIDE = 32;
+  localparam int unsigned TIMING_SET_STRIDE = 32;
+  localparam int unsigned TIMING_PIN_STRIDE = TIMING_SET_STRIDE * TG_SETS;
+
+  localparam logic [APB_ADDR_W-1:0] CAL_STATUS_END =
+      ADDR_CAL_STATUS + APB_ADDR_W'(4 * TG_PINS);
+  localparam logic [APB_ADDR_W-1:0] PERIOD_END =
+      ADDR_PERIOD + APB_ADDR_W'(4 * TG_SETS);
+  localparam logic [APB_ADDR_W-1:0] DESKEW_END =
       ADDR_DESKEW + APB_ADDR_W'(DESKEW_PIN_STRIDE * TG_PINS);
-  localparam int unsigned TIMING_SET_STRIDE        = 32;
-  localparam int unsigned TIMING_PIN_STRIDE        = TIMING_SET_STRIDE * TG_SETS;
-  localparam logic [APB_ADDR_W-1:0] TIMING_END     =
+  localparam logic [APB_ADDR_W-1:0] TIMING_END =
       ADDR_TIMING + APB_ADDR_W'(TIMING_PIN_STRIDE * TG_PINS);
 
-  // Field positions within a region offset
-  localparam int unsigned WORD_LSB       = 2;
+  // Index fields of the address
   localparam int unsigned DESKEW_PIN_LSB = $clog2(DESKEW_PIN_STRIDE);
   localparam int unsigned TIMING_SET_LSB = $clog2(TIMING_SET_STRIDE);
   localparam int unsigned TIMING_PIN_LSB = $clog2(TIMING_PIN_STRIDE);
 
-  // The TIMING base sits on a pin boundary, so pin = PADDR pin field minus this
+  // The TIMING base lies on a pin boundary, so the pin is the address field
+  // less the field of the base
   localparam logic [PIN_W-1:0] TIMING_FIRST_PIN = PIN_W'(ADDR_TIMING >> TIMING_PIN_LSB);
 
   // CTRL command bits
@@ -125,7 +129,7 @@ module tmu_tg_regs
   localparam int unsigned CMD_W       = 4;
 
   // Calibration limits in 16.8 clock units
-  localparam int unsigned CAL_TIME_W        = OFFSET_W + 1;
+  localparam int unsigned          CAL_TIME_W = OFFSET_W + 1;
   localparam logic [CAL_TIME_W-1:0] CMP_MARGIN = CAL_TIME_W'(2 << STEP_W);
   localparam logic [CAL_TIME_W-1:0] DRV_MARGIN = CAL_TIME_W'(4 << STEP_W);
 
@@ -151,16 +155,16 @@ module tmu_tg_regs
   localparam int unsigned SRC_COUNT    = SRC_CAL + TG_PINS;
 
   // Selection ranks, highest priority first
-  localparam int unsigned RANK_UNDERRUN     = 0;
-  localparam int unsigned RANK_TIMING_FIRST = 1;
-  localparam int unsigned RANK_ROB          = 2;
-  localparam int unsigned RANK_TIMING_LATE  = 3;
-  localparam int unsigned RANK_TIMING       = 4;
-  localparam int unsigned RANK_MACRO        = RANK_TIMING + TG_PINS - 1;
-  localparam int unsigned RANK_ABORT        = RANK_MACRO + TG_PINS;
+  localparam int unsigned RANK_UNDERRUN      = 0;
+  localparam int unsigned RANK_TIMING_FIRST  = 1;
+  localparam int unsigned RANK_ROB           = 2;
+  localparam int unsigned RANK_TIMING_LATE   = 3;
+  localparam int unsigned RANK_TIMING        = 4;
+  localparam int unsigned RANK_MACRO         = RANK_TIMING + TG_PINS - 1;
+  localparam int unsigned RANK_ABORT         = RANK_MACRO + TG_PINS;
   localparam int unsigned RANK_CAL_NOT_FOUND = RANK_ABORT + 1;
-  localparam int unsigned RANK_CAL_RANGE    = RANK_CAL_NOT_FOUND + TG_PINS;
-  localparam int unsigned RANKS             = RANK_CAL_RANGE + TG_PINS;
+  localparam int unsigned RANK_CAL_RANGE     = RANK_CAL_NOT_FOUND + TG_PINS;
+  localparam int unsigned RANKS              = RANK_CAL_RANGE + TG_PINS;
 
   // ==========================================================================
   // Register layouts
@@ -204,7 +208,6 @@ module tmu_tg_regs
   logic                                            pready_q;
 
   logic            [APB_ADDR_W-1:0]                addr_q;
-  logic            [PIN_W-1:0]                     table_pin;
   logic            [SET_W-1:0]                     period_set;
   logic            [PIN_W-1:0]                     timing_pin;
   logic            [SET_W-1:0]                     timing_set;
@@ -343,7 +346,6 @@ module tmu_tg_regs
   assign deskew_chan    = addr_q[WORD_LSB+:CHAN_W];
   assign cal_status_pin = addr_q[WORD_LSB+:PIN_W];
   assign period_set     = addr_q[WORD_LSB+:SET_W];
-  assign table_pin      = timing_pin;
 
   // ==========================================================================
   // Access checks
@@ -364,7 +366,7 @@ module tmu_tg_regs
     return (current & ~mask) | (written & mask);
   endfunction
 
-  // Merged write values
+  // Current deskew, sign-extended
   always_comb begin
     deskew_current = '0;
     for (int pin = 0; pin < TG_PINS; pin++) begin
@@ -376,6 +378,7 @@ module tmu_tg_regs
     end
   end
 
+  // Merged write values
   assign period_merged      = merge(period_rd_data_i, pwdata_i, lanes);
   assign deskew_merged      = merge(deskew_current, pwdata_i, lanes);
   assign cal_period_merged  = merge(APB_DATA_W'(cal_period_q), pwdata_i, lanes);
@@ -389,7 +392,6 @@ module tmu_tg_regs
   assign cal_period_error  = (cal_period_merged < APB_DATA_W'(CAL_PERIOD_MIN)) ||
                              (cal_period_merged > APB_DATA_W'({CAL_PERIOD_W{1'b1}}));
   assign cal_samples_error = (cal_samples_merged > APB_DATA_W'(CAL_SAMPLES_MAX));
-
 
   // Commands
   assign cmd_bits = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
@@ -436,7 +438,7 @@ module tmu_tg_regs
   // ==========================================================================
   // APB response
   // ==========================================================================
-  assign pready_o  = pready_q && (!table_access || table_ready_i[table_pin]);
+  assign pready_o  = pready_q && (!table_access || table_ready_i[timing_pin]);
   assign pslverr_o = access && access_error;
 
   always_comb begin
@@ -483,7 +485,7 @@ module tmu_tg_regs
     table_req_o       = '0;
     table_req_o.valid = table_access;
     table_req_o.write = pwrite_i;
-    table_req_o.pin   = table_pin;
+    table_req_o.pin   = timing_pin;
     table_req_o.set   = timing_set;
     table_req_o.word  = timing_word;
     table_req_o.strb  = pwrite_i ? pstrb_i : '0;
@@ -611,9 +613,9 @@ module tmu_tg_regs
   // Error record
   // ==========================================================================
 
-  // Ranked requests. The source order fixes code and pin except where the
-  // reorder buffer and pin 0 both report a timing error, which needs the
-  // channel and cause.
+  // The ranks follow code, then pin. Each source has a fixed code and pin,
+  // except that the reorder buffer and pin 0 share code and pin, so their
+  // order also needs the channel and cause.
   assign timing_before_rob = ({errors_i[SRC_TIMING].chan, errors_i[SRC_TIMING].cause} <
                               {errors_i[SRC_ROB].chan, errors_i[SRC_ROB].cause});
 
@@ -698,9 +700,9 @@ module tmu_tg_regs
 
   // Every valid report sets the bit of its code
   always_comb begin
-    irq_event                = '0;
-    irq_event[IRQ_DONE]      = run_done_i;
-    irq_event[IRQ_CAL_DONE]  = cal_done_i;
+    irq_event               = '0;
+    irq_event[IRQ_DONE]     = run_done_i;
+    irq_event[IRQ_CAL_DONE] = cal_done_i;
     for (int source = 0; source < ERR_SOURCES; source++) begin
       if (errors_i[source].valid) begin
         case (errors_i[source].code)
@@ -784,16 +786,16 @@ module tmu_tg_regs
   end
 
   // Reserved bits of a timing word read as zero whatever the RAM holds
-  assign timing_mask = (timing_word == WORD_SEL_W'(CONFIG_WORD)) ? APB_DATA_W'((1 << CONFIG_BITS) - 1) :
-                                                                APB_DATA_W'((1 << OFFSET_W) - 1);
+  assign timing_mask = (timing_word == WORD_SEL_W'(CONFIG_WORD)) ?
+                       APB_DATA_W'((1 << CONFIG_BITS) - 1) : APB_DATA_W'((1 << OFFSET_W) - 1);
 
   always_comb begin
-    read_value                      = '0;
-    read_value[SINGLE_REGS-1:0]     = single_value;
-    read_value[SEL_CAL_STATUS]      = APB_DATA_W'(cal_status_i[cal_status_pin]);
-    read_value[SEL_PERIOD]          = period_rd_data_i;
-    read_value[SEL_DESKEW]          = deskew_current;
-    read_value[SEL_TIMING]          = table_rdata_i[table_pin] & timing_mask;
+    read_value                  = '0;
+    read_value[SINGLE_REGS-1:0] = single_value;
+    read_value[SEL_CAL_STATUS]  = APB_DATA_W'(cal_status_i[cal_status_pin]);
+    read_value[SEL_PERIOD]      = period_rd_data_i;
+    read_value[SEL_DESKEW]      = deskew_current;
+    read_value[SEL_TIMING]      = table_rdata_i[timing_pin] & timing_mask;
   end
 
   // One-hot AND-OR from the registered decode
