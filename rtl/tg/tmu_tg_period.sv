@@ -48,4 +48,468 @@ module tmu_tg_period
   output tg_error_t                abort_err_o
 );
 
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+  localparam int unsigned NEXT_INT_W = NEXT_W - FRAC_W;
+  localparam int unsigned DRAIN_W    = $clog2(RETURN_LAT);
+
+  localparam logic [NEXT_W-1:0]     NextLead  = NEXT_W'(LEAD) << FRAC_W;
+  localparam logic [NEXT_W-1:0]     NextOne   = NEXT_W'(1) << FRAC_W;
+  localparam logic [NEXT_INT_W-1:0] DueLimit  = NEXT_INT_W'(LEAD);
+  localparam logic [DRAIN_W-1:0]    DrainLast = DRAIN_W'(RETURN_LAT - 1);
+
+  // Vector as held in the FIFO, with its period less one clock
+  typedef struct packed {
+    logic                    last;
+    logic [SET_W-1:0]        set;
+    pin_code_e [TG_PINS-1:0] codes;
+    logic [PERIOD_W-1:0]     period_less_one;
+  } fifo_entry_t;
+
+  localparam int unsigned FIFO_W = $bits(fifo_entry_t);
+
+  // ==========================================================================
+  // Free-running cycle counter
+  // ==========================================================================
+  logic [CYCLE_W-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign now_o = now_q;
+
+  // ==========================================================================
+  // Period table
+  // ==========================================================================
+  logic [TG_SETS-1:0][PERIOD_W-1:0] period_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= {TG_SETS{PERIOD_RESET}};
+    end else if (period_wr_i.valid) begin
+      period_q[period_wr_i.set] <= period_wr_i.value;
+    end
+  end
+
+  assign period_rd_data_o = period_q[period_rd_set_i];
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  tg_state_e                state_q;
+  tg_state_e                state_d;
+  logic [DRAIN_W-1:0]       drain_q;
+  logic [NEXT_W-1:0]        next_q;
+  logic [NEXT_W-1:0]        next_d;
+  logic [SEQ_W-1:0]         seq_q;
+  logic [FIFO_LEVEL_W-1:0]  level_q;
+  logic [FIFO_LEVEL_W-1:0]  level_d;
+  logic                     ready_q;
+  logic                     end_taken_q;
+  logic                     end_issued_q;
+  logic                     last_seen_q;
+  logic                     stall_q;
+  logic                     missing_q;
+  logic                     cal_last_issued_q;
+  logic                     cal_end_q;
+  logic [CAL_PERIOD_W-1:0]  cal_period_q;
+  logic                     run_done_q;
+  logic                     cal_done_q;
+  tg_issue_t                issue_q;
+  tg_issue_t                issue_d;
+  tg_error_t                underrun_err_q;
+  tg_error_t                abort_err_q;
+
+  // ==========================================================================
+  // Commands and run events
+  // ==========================================================================
+  logic running;
+  logic calibrating;
+  logic active;
+  logic start;
+  logic run_start;
+  logic cal_start;
+  logic abort_cmd;
+  logic abort;
+  logic run_done;
+  logic cal_done;
+
+  assign running     = (state_q == ST_RUNNING);
+  assign calibrating = (state_q == ST_CALIBRATING);
+  assign active      = running || calibrating;
+
+  assign start       = cmd_i.start || start_i;
+  assign abort_cmd   = cmd_i.abort_req;
+  assign run_start   = (state_q == ST_ARMED) && start && !abort_cmd;
+  assign cal_start   = (state_q == ST_CAL_ARMED) && start && !abort_cmd;
+
+  // An error report arrives one cycle after detection, so the abort cycle is
+  // the cycle of the report.
+  assign abort       = active && fatal_i;
+
+  // An ABORT access in the cycle the run would end keeps the run open, so
+  // the abort is taken in the next cycle.
+  assign run_done    = running && end_issued_q && (last_result_i || last_seen_q)
+                       && pins_idle_i && !fatal_i && !abort_cmd;
+  assign cal_done    = calibrating && cal_end_q && !fatal_i && !abort_cmd;
+
+  // ==========================================================================
+  // State machine
+  // ==========================================================================
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (cmd_i.arm) begin
+          state_d = ST_ARMED;
+        end else if (cmd_i.cal_arm) begin
+          state_d = ST_CAL_ARMED;
+        end
+      end
+      ST_ARMED: begin
+        if (abort_cmd) begin
+          state_d = ST_IDLE;
+        end else if (start) begin
+          state_d = ST_RUNNING;
+        end
+      end
+      ST_CAL_ARMED: begin
+        if (abort_cmd) begin
+          state_d = ST_IDLE;
+        end else if (start) begin
+          state_d = ST_CALIBRATING;
+        end
+      end
+      ST_RUNNING: begin
+        if (abort) begin
+          state_d = ST_DRAINING;
+        end else if (run_done) begin
+          state_d = ST_IDLE;
+        end
+      end
+      ST_CALIBRATING: begin
+        if (abort) begin
+          state_d = ST_DRAINING;
+        end else if (cal_done) begin
+          state_d = ST_IDLE;
+        end
+      end
+      ST_DRAINING: begin
+        if (drain_q == '0) begin
+          state_d = ST_IDLE;
+        end
+      end
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      drain_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (abort) begin
+        drain_q <= DrainLast;
+      end else if (state_q == ST_DRAINING) begin
+        drain_q <= drain_q - 1'b1;
+      end
+    end
+  end
+
+  assign state_o = state_q;
+
+  // ==========================================================================
+  // Vector input
+  // ==========================================================================
+  logic        take;
+  logic        flush;
+  logic        stage_valid_q;
+  tg_vector_t  stage_vector_q;
+  fifo_entry_t stage_entry;
+  logic        fifo_in_ready;
+  logic        fifo_out_valid;
+  fifo_entry_t fifo_out_data;
+  logic        fifo_pop;
+  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic        vector_issued;
+  logic        taking_allowed;
+
+  assign take  = vec_valid_i && ready_q;
+
+  // Everything taken is dropped once the next state can no longer issue it
+  assign flush = !((state_d == ST_ARMED) || (state_d == ST_RUNNING));
+
+  // Input register, then the period lookup on the way into the FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= 1'b0;
+      stage_vector_q <= '0;
+    end else begin
+      stage_valid_q <= take && !flush;
+      if (take) begin
+        stage_vector_q <= vec_data_i;
+      end
+    end
+  end
+
+  always_comb begin
+    stage_entry.last            = stage_vector_q.last;
+    stage_entry.set             = stage_vector_q.set;
+    stage_entry.codes           = stage_vector_q.codes;
+    stage_entry.period_less_one = period_q[stage_vector_q.set] - PERIOD_MIN;
+  end
+
+  tmu_fifo #(
+    .WIDTH (FIFO_W),
+    .DEPTH (FIFO_DEPTH)
+  ) u_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .in_valid_i  (stage_valid_q),
+    .in_data_i   (stage_entry),
+    .in_ready_o  (fifo_in_ready),
+    .out_valid_o (fifo_out_valid),
+    .out_data_o  (fifo_out_data),
+    .out_ready_i (fifo_pop),
+    .level_o     (fifo_level)
+  );
+
+  // Vectors taken and not yet issued: input register, FIFO and the issue
+  // register while it holds a run vector.
+  assign vector_issued = issue_q.valid && !issue_q.cal;
+
+  always_comb begin
+    if (flush) begin
+      level_d = '0;
+    end else begin
+      level_d = level_q + FIFO_LEVEL_W'(take) - FIFO_LEVEL_W'(vector_issued);
+    end
+  end
+
+  assign taking_allowed = !flush && !(end_taken_q || (take && vec_data_i.last))
+                          && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q     <= '0;
+      ready_q     <= 1'b0;
+      end_taken_q <= 1'b0;
+    end else begin
+      level_q <= level_d;
+      ready_q <= taking_allowed;
+      if (cmd_i.arm || cmd_i.cal_arm) begin
+        end_taken_q <= 1'b0;
+      end else if (take && vec_data_i.last) begin
+        end_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  assign vec_ready_o  = ready_q;
+  assign fifo_level_o = level_q;
+  assign end_taken_o  = end_taken_q;
+
+  // ==========================================================================
+  // Next-vector time and issue
+  // ==========================================================================
+  logic                    due;
+  logic                    run_issue_allowed;
+  logic                    cal_issue_allowed;
+  logic                    issue_run;
+  logic                    issue_cal;
+  logic                    run_missing;
+  logic [CAL_PERIOD_W-1:0] cal_period;
+  logic [NEXT_W-1:0]       cal_period_less_one;
+  logic [NEXT_W-1:0]       period_less_one;
+  logic [NEXT_INT_W-1:0]   next_int;
+
+  // The next vector is due in the coming cycle when its time is below LEAD
+  // there, that is below LEAD + 1 now.
+  assign next_int = next_q[NEXT_W-1:FRAC_W];
+  assign due      = (next_int <= DueLimit);
+
+  assign run_issue_allowed = run_start || (running && !end_issued_q && !stall_q && !fatal_i);
+  assign cal_issue_allowed = cal_start || (calibrating && !cal_last_issued_q && !fatal_i);
+
+  assign issue_run   = run_issue_allowed && due && fifo_out_valid;
+  assign run_missing = run_issue_allowed && due && !fifo_out_valid;
+  assign issue_cal   = cal_issue_allowed && due;
+  assign fifo_pop    = issue_run;
+
+  assign cal_period          = cal_start ? cal_cfg_i.period : cal_period_q;
+  assign cal_period_less_one = NEXT_W'(cal_period - 1'b1) << FRAC_W;
+  assign period_less_one     = issue_cal ? cal_period_less_one
+                                         : NEXT_W'(fifo_out_data.period_less_one);
+
+  // Single-cycle loop of the block. A due vector that cannot issue holds the
+  // time, so it never falls below LEAD while the state is active.
+  always_comb begin
+    if (!((state_d == ST_RUNNING) || (state_d == ST_CALIBRATING))) begin
+      next_d = NextLead;
+    end else if (issue_run || issue_cal) begin
+      next_d = next_q + period_less_one;
+    end else if (due) begin
+      next_d = next_q;
+    end else begin
+      next_d = next_q - NextOne;
+    end
+  end
+
+  // Issued vector
+  always_comb begin
+    issue_d          = '0;
+    issue_d.valid    = issue_run || issue_cal;
+    issue_d.cal      = issue_cal;
+    issue_d.seq      = seq_q;
+    issue_d.t0_cycle = now_q + CYCLE_W'(next_int);
+    issue_d.t0_frac  = next_q[FRAC_W-1:0];
+    if (issue_cal) begin
+      issue_d.sample = cal_vector_i.sample;
+      issue_d.last   = cal_vector_i.last;
+      issue_d.codes  = {TG_PINS{PIN_KEEP}};
+    end else begin
+      issue_d.last   = fifo_out_data.last;
+      issue_d.set    = fifo_out_data.set;
+      issue_d.codes  = fifo_out_data.codes;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q            <= NextLead;
+      seq_q             <= '0;
+      issue_q           <= '0;
+      end_issued_q      <= 1'b0;
+      last_seen_q       <= 1'b0;
+      stall_q           <= 1'b0;
+      missing_q         <= 1'b0;
+      cal_last_issued_q <= 1'b0;
+      cal_end_q         <= 1'b0;
+      cal_period_q      <= CAL_PERIOD_RESET;
+    end else begin
+      next_q    <= next_d;
+      issue_q   <= issue_d;
+      missing_q <= run_missing;
+
+      if (state_q == ST_IDLE) begin
+        seq_q <= '0;
+      end else if (issue_d.valid) begin
+        seq_q <= seq_q + 1'b1;
+      end
+
+      if (cal_start) begin
+        cal_period_q <= cal_cfg_i.period;
+      end
+
+      // Run and calibration progress, cleared outside the active states
+      if (!((state_d == ST_RUNNING) || (state_d == ST_CALIBRATING))) begin
+        end_issued_q      <= 1'b0;
+        last_seen_q       <= 1'b0;
+        stall_q           <= 1'b0;
+        cal_last_issued_q <= 1'b0;
+        cal_end_q         <= 1'b0;
+      end else begin
+        if (issue_run && fifo_out_data.last) begin
+          end_issued_q <= 1'b1;
+        end
+        if (running && end_issued_q && last_result_i) begin
+          last_seen_q <= 1'b1;
+        end
+        if (run_missing) begin
+          stall_q <= 1'b1;
+        end
+        if (issue_cal && cal_vector_i.last) begin
+          cal_last_issued_q <= 1'b1;
+        end
+        if (calibrating && cal_last_issued_q && due) begin
+          cal_end_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign issue_o = issue_q;
+
+  // ==========================================================================
+  // Error reports
+  // ==========================================================================
+  tg_error_t underrun_err_d;
+  tg_error_t abort_err_d;
+
+  always_comb begin
+    underrun_err_d        = '0;
+    underrun_err_d.valid  = running && missing_q && !fatal_i;
+    underrun_err_d.code   = ERR_UNDERRUN;
+    underrun_err_d.vector = seq_q;
+
+    abort_err_d           = '0;
+    abort_err_d.valid     = active && abort_cmd && !fatal_i;
+    abort_err_d.code      = ERR_ABORT;
+    abort_err_d.vector    = seq_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      underrun_err_q <= '0;
+      abort_err_q    <= '0;
+      run_done_q     <= 1'b0;
+      cal_done_q     <= 1'b0;
+    end else begin
+      underrun_err_q <= underrun_err_d;
+      abort_err_q    <= abort_err_d;
+      run_done_q     <= running && (state_d == ST_IDLE);
+      cal_done_q     <= calibrating && (state_d == ST_IDLE);
+    end
+  end
+
+  assign underrun_err_o = underrun_err_q;
+  assign abort_err_o    = abort_err_q;
+
+  // ==========================================================================
+  // Control pulses
+  // ==========================================================================
+  assign abort_o       = abort;
+  assign cal_start_o   = cal_start;
+  assign drivers_off_o = abort || cal_start;
+  assign run_done_o    = run_done_q;
+  assign cal_done_o    = cal_done_q;
+
+  // Calibration fields used by the engine and the pin slices only
+  logic unused_inputs;
+  assign unused_inputs = ^{cal_cfg_i.samples, cal_cfg_i.nom_compare, cal_cfg_i.nom_drive,
+                           cal_cfg_i.ref_enable, vec_data_i.reserved, stage_vector_q.reserved};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  logic [CYCLE_W-1:0] issue_lead;
+
+  assign issue_lead = issue_q.t0_cycle - now_q;
+
+  `TMU_ASSERT(a_level_bound, level_q <= FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `TMU_ASSERT(a_level_count, level_q == FIFO_LEVEL_W'(stage_valid_q) + fifo_level
+              + FIFO_LEVEL_W'(vector_issued), clk_i, rst_ni)
+  `TMU_ASSERT(a_take_room, take |-> level_q < FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `TMU_ASSERT(a_push_room, stage_valid_q |-> fifo_in_ready, clk_i, rst_ni)
+  `TMU_ASSERT(a_ready_states, vec_ready_o |-> (state_q == ST_ARMED) || running, clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_states, issue_o.valid |-> active, clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1), clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid || issue_o.seq == $past(issue_o.seq)
+              + 1'b1, clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_one_source, !(issue_run && issue_cal), clk_i, rst_ni)
+  `TMU_ASSERT(a_next_floor, active |-> next_int >= NEXT_INT_W'(LEAD), clk_i, rst_ni)
+  `TMU_ASSERT(a_drain_start, abort |=> state_q == ST_DRAINING, clk_i, rst_ni)
+  `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT + 1) state_q == ST_IDLE, clk_i, rst_ni)
+  `TMU_ASSERT(a_single_pulse, !(run_done_o && cal_done_o), clk_i, rst_ni)
+
 endmodule
