@@ -242,6 +242,7 @@ module tmu_tg_period
   logic [FIFO_LEVEL_W-1:0] fifo_level;
   logic        vector_issued;
   logic        taking_allowed;
+  logic        end_taken_d;
 
   assign take  = vec_valid_i && ready_q;
 
@@ -296,8 +297,15 @@ module tmu_tg_period
     end
   end
 
-  assign taking_allowed = !flush && !(end_taken_q || (take && vec_data_i.last))
-                          && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
+  always_comb begin
+    if (cmd_i.arm || cmd_i.cal_arm) begin
+      end_taken_d = 1'b0;
+    end else begin
+      end_taken_d = end_taken_q || (take && vec_data_i.last);
+    end
+  end
+
+  assign taking_allowed = !flush && !end_taken_d && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,13 +313,9 @@ module tmu_tg_period
       ready_q     <= 1'b0;
       end_taken_q <= 1'b0;
     end else begin
-      level_q <= level_d;
-      ready_q <= taking_allowed;
-      if (cmd_i.arm || cmd_i.cal_arm) begin
-        end_taken_q <= 1'b0;
-      end else if (take && vec_data_i.last) begin
-        end_taken_q <= 1'b1;
-      end
+      level_q     <= level_d;
+      ready_q     <= taking_allowed;
+      end_taken_q <= end_taken_d;
     end
   end
 
