@@ -51,13 +51,13 @@ module tmu_tg_period
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
-  localparam int unsigned NEXT_INT_W = NEXT_W - FRAC_W;
-  localparam int unsigned DRAIN_W    = $clog2(RETURN_LAT);
+  localparam int unsigned         NextIntW  = NEXT_W - FRAC_W;
+  localparam int unsigned         DrainW    = $clog2(RETURN_LAT);
 
-  localparam logic [NEXT_W-1:0]     NextLead  = NEXT_W'(LEAD) << FRAC_W;
-  localparam logic [NEXT_W-1:0]     NextOne   = NEXT_W'(1) << FRAC_W;
-  localparam logic [NEXT_INT_W-1:0] DueLimit  = NEXT_INT_W'(LEAD);
-  localparam logic [DRAIN_W-1:0]    DrainLast = DRAIN_W'(RETURN_LAT - 1);
+  localparam logic [NEXT_W-1:0]   NextLead  = NEXT_W'(LEAD) << FRAC_W;
+  localparam logic [NEXT_W-1:0]   NextOne   = NEXT_W'(1) << FRAC_W;
+  localparam logic [NextIntW-1:0] DueLimit  = NextIntW'(LEAD);
+  localparam logic [DrainW-1:0]   DrainLast = DrainW'(RETURN_LAT - 1);
 
   // Vector as held in the FIFO, with its period less one clock
   typedef struct packed {
@@ -67,10 +67,10 @@ module tmu_tg_period
     logic [PERIOD_W-1:0]     period_less_one;
   } fifo_entry_t;
 
-  localparam int unsigned FIFO_W = $bits(fifo_entry_t);
+  localparam int unsigned FifoW = $bits(fifo_entry_t);
 
   // ==========================================================================
-  // Free-running cycle counter
+  // Cycle counter
   // ==========================================================================
   logic [CYCLE_W-1:0] now_q;
 
@@ -100,45 +100,24 @@ module tmu_tg_period
   assign period_rd_data_o = period_q[period_rd_set_i];
 
   // ==========================================================================
-  // Registers
-  // ==========================================================================
-  tg_state_e                state_q;
-  tg_state_e                state_d;
-  logic [DRAIN_W-1:0]       drain_q;
-  logic [NEXT_W-1:0]        next_q;
-  logic [NEXT_W-1:0]        next_d;
-  logic [SEQ_W-1:0]         seq_q;
-  logic [FIFO_LEVEL_W-1:0]  level_q;
-  logic [FIFO_LEVEL_W-1:0]  level_d;
-  logic                     ready_q;
-  logic                     end_taken_q;
-  logic                     end_issued_q;
-  logic                     last_seen_q;
-  logic                     stall_q;
-  logic                     missing_q;
-  logic                     cal_last_issued_q;
-  logic                     cal_end_q;
-  logic [CAL_PERIOD_W-1:0]  cal_period_q;
-  logic                     run_done_q;
-  logic                     cal_done_q;
-  tg_issue_t                issue_q;
-  tg_issue_t                issue_d;
-  tg_error_t                underrun_err_q;
-  tg_error_t                abort_err_q;
-
-  // ==========================================================================
   // Commands and run events
   // ==========================================================================
-  logic running;
-  logic calibrating;
-  logic active;
-  logic start;
-  logic run_start;
-  logic cal_start;
-  logic abort_cmd;
-  logic abort;
-  logic run_done;
-  logic cal_done;
+  tg_state_e   state_q;
+  tg_state_e   state_d;
+  logic        end_issued_q;
+  logic        last_seen_q;
+  logic        cal_end_q;
+
+  logic        running;
+  logic        calibrating;
+  logic        active;
+  logic        start;
+  logic        abort_cmd;
+  logic        run_start;
+  logic        cal_start;
+  logic        abort;
+  logic        run_done;
+  logic        cal_done;
 
   assign running     = (state_q == ST_RUNNING);
   assign calibrating = (state_q == ST_CALIBRATING);
@@ -149,12 +128,11 @@ module tmu_tg_period
   assign run_start   = (state_q == ST_ARMED) && start && !abort_cmd;
   assign cal_start   = (state_q == ST_CAL_ARMED) && start && !abort_cmd;
 
-  // An error report arrives one cycle after detection, so the abort cycle is
-  // the cycle of the report.
+  // Error reports are registered, so the report cycle is the abort cycle
   assign abort       = active && fatal_i;
 
-  // An ABORT access in the cycle the run would end keeps the run open, so
-  // the abort is taken in the next cycle.
+  // An ABORT access in the cycle that would end the run or calibration keeps
+  // it open for one more cycle, so the abort takes effect instead of the end.
   assign run_done    = running && end_issued_q && (last_result_i || last_seen_q)
                        && pins_idle_i && !fatal_i && !abort_cmd;
   assign cal_done    = calibrating && cal_end_q && !fatal_i && !abort_cmd;
@@ -162,6 +140,9 @@ module tmu_tg_period
   // ==========================================================================
   // State machine
   // ==========================================================================
+  logic [DrainW-1:0] drain_q;
+  logic              active_next;
+
   always_comb begin
     state_d = state_q;
     unique case (state_q)
@@ -211,6 +192,8 @@ module tmu_tg_period
     endcase
   end
 
+  assign active_next = (state_d == ST_RUNNING) || (state_d == ST_CALIBRATING);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
@@ -230,26 +213,32 @@ module tmu_tg_period
   // ==========================================================================
   // Vector input
   // ==========================================================================
-  logic        take;
-  logic        flush;
-  logic        stage_valid_q;
-  tg_vector_t  stage_vector_q;
-  fifo_entry_t stage_entry;
-  logic        fifo_in_ready;
-  logic        fifo_out_valid;
-  fifo_entry_t fifo_out_data;
-  logic        fifo_pop;
+  logic                    ready_q;
+  logic                    end_taken_q;
+  logic                    end_taken_d;
+  logic [FIFO_LEVEL_W-1:0] level_q;
+  logic [FIFO_LEVEL_W-1:0] level_d;
+  logic                    stage_valid_q;
+  tg_vector_t              stage_vector_q;
+  tg_issue_t               issue_q;
+
+  logic                    take;
+  logic                    flush;
+  logic                    taking_allowed;
+  logic                    vector_issued;
+  fifo_entry_t             stage_entry;
+  logic                    fifo_in_ready;
+  logic                    fifo_out_valid;
+  fifo_entry_t             fifo_out_data;
+  logic                    fifo_pop;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
-  logic        vector_issued;
-  logic        taking_allowed;
-  logic        end_taken_d;
 
   assign take  = vec_valid_i && ready_q;
 
-  // Everything taken is dropped once the next state can no longer issue it
+  // Drop whatever was taken once the next state can no longer issue it
   assign flush = !((state_d == ST_ARMED) || (state_d == ST_RUNNING));
 
-  // Input register, then the period lookup on the way into the FIFO
+  // Input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
@@ -262,6 +251,7 @@ module tmu_tg_period
     end
   end
 
+  // Period lookup
   always_comb begin
     stage_entry.last            = stage_vector_q.last;
     stage_entry.set             = stage_vector_q.set;
@@ -270,7 +260,7 @@ module tmu_tg_period
   end
 
   tmu_fifo #(
-    .WIDTH (FIFO_W),
+    .WIDTH (FifoW),
     .DEPTH (FIFO_DEPTH)
   ) u_fifo (
     .clk_i       (clk_i),
@@ -285,8 +275,7 @@ module tmu_tg_period
     .level_o     (fifo_level)
   );
 
-  // Vectors taken and not yet issued: input register, FIFO and the issue
-  // register while it holds a run vector.
+  // Level over the input register, the FIFO and the issue register
   assign vector_issued = issue_q.valid && !issue_q.cal;
 
   always_comb begin
@@ -305,7 +294,8 @@ module tmu_tg_period
     end
   end
 
-  assign taking_allowed = !flush && !end_taken_d && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
+  assign taking_allowed = !flush && !end_taken_d
+                          && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,6 +316,16 @@ module tmu_tg_period
   // ==========================================================================
   // Next-vector time and issue
   // ==========================================================================
+  logic [NEXT_W-1:0]       next_q;
+  logic [NEXT_W-1:0]       next_d;
+  logic [SEQ_W-1:0]        seq_q;
+  logic                    stall_q;
+  logic                    missing_q;
+  logic                    cal_last_issued_q;
+  logic [CAL_PERIOD_W-1:0] cal_period_q;
+  tg_issue_t               issue_d;
+
+  logic [NextIntW-1:0]     next_int;
   logic                    due;
   logic                    run_issue_allowed;
   logic                    cal_issue_allowed;
@@ -335,15 +335,16 @@ module tmu_tg_period
   logic [CAL_PERIOD_W-1:0] cal_period;
   logic [NEXT_W-1:0]       cal_period_less_one;
   logic [NEXT_W-1:0]       period_less_one;
-  logic [NEXT_INT_W-1:0]   next_int;
 
-  // The next vector is due in the coming cycle when its time is below LEAD
-  // there, that is below LEAD + 1 now.
+  // The next vector is issued in the coming cycle when its time will be
+  // below LEAD there, so the test here is against LEAD + 1.
   assign next_int = next_q[NEXT_W-1:FRAC_W];
   assign due      = (next_int <= DueLimit);
 
-  assign run_issue_allowed = run_start || (running && !end_issued_q && !stall_q && !fatal_i);
-  assign cal_issue_allowed = cal_start || (calibrating && !cal_last_issued_q && !fatal_i);
+  assign run_issue_allowed = run_start
+                             || (running && !end_issued_q && !stall_q && !fatal_i);
+  assign cal_issue_allowed = cal_start
+                             || (calibrating && !cal_last_issued_q && !fatal_i);
 
   assign issue_run   = run_issue_allowed && due && fifo_out_valid;
   assign run_missing = run_issue_allowed && due && !fifo_out_valid;
@@ -355,10 +356,11 @@ module tmu_tg_period
   assign period_less_one     = issue_cal ? cal_period_less_one
                                          : NEXT_W'(fifo_out_data.period_less_one);
 
-  // Single-cycle loop of the block. A due vector that cannot issue holds the
-  // time, so it never falls below LEAD while the state is active.
+  // Next-vector time. This add and the due compare form the only
+  // single-cycle loop of the block. A due vector that does not issue holds
+  // the time, which therefore never falls below LEAD while a run is active.
   always_comb begin
-    if (!((state_d == ST_RUNNING) || (state_d == ST_CALIBRATING))) begin
+    if (!active_next) begin
       next_d = NextLead;
     end else if (issue_run || issue_cal) begin
       next_d = next_q + period_less_one;
@@ -390,64 +392,77 @@ module tmu_tg_period
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_q            <= NextLead;
-      seq_q             <= '0;
-      issue_q           <= '0;
-      end_issued_q      <= 1'b0;
-      last_seen_q       <= 1'b0;
-      stall_q           <= 1'b0;
-      missing_q         <= 1'b0;
-      cal_last_issued_q <= 1'b0;
-      cal_end_q         <= 1'b0;
-      cal_period_q      <= CAL_PERIOD_RESET;
+      next_q    <= NextLead;
+      issue_q   <= '0;
+      missing_q <= 1'b0;
     end else begin
       next_q    <= next_d;
       issue_q   <= issue_d;
       missing_q <= run_missing;
-
-      if (state_q == ST_IDLE) begin
-        seq_q <= '0;
-      end else if (issue_d.valid) begin
-        seq_q <= seq_q + 1'b1;
-      end
-
-      if (cal_start) begin
-        cal_period_q <= cal_cfg_i.period;
-      end
-
-      // Run and calibration progress, cleared outside the active states
-      if (!((state_d == ST_RUNNING) || (state_d == ST_CALIBRATING))) begin
-        end_issued_q      <= 1'b0;
-        last_seen_q       <= 1'b0;
-        stall_q           <= 1'b0;
-        cal_last_issued_q <= 1'b0;
-        cal_end_q         <= 1'b0;
-      end else begin
-        if (issue_run && fifo_out_data.last) begin
-          end_issued_q <= 1'b1;
-        end
-        if (running && end_issued_q && last_result_i) begin
-          last_seen_q <= 1'b1;
-        end
-        if (run_missing) begin
-          stall_q <= 1'b1;
-        end
-        if (issue_cal && cal_vector_i.last) begin
-          cal_last_issued_q <= 1'b1;
-        end
-        if (calibrating && cal_last_issued_q && due) begin
-          cal_end_q <= 1'b1;
-        end
-      end
     end
   end
 
   assign issue_o = issue_q;
 
+  // Vector number, counted from the arm
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (state_q == ST_IDLE) begin
+      seq_q <= '0;
+    end else if (issue_d.valid) begin
+      seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // Calibration period, held for the whole calibration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_period_q <= CAL_PERIOD_RESET;
+    end else if (cal_start) begin
+      cal_period_q <= cal_cfg_i.period;
+    end
+  end
+
+  // Run and calibration progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_issued_q      <= 1'b0;
+      last_seen_q       <= 1'b0;
+      stall_q           <= 1'b0;
+      cal_last_issued_q <= 1'b0;
+      cal_end_q         <= 1'b0;
+    end else if (!active_next) begin
+      end_issued_q      <= 1'b0;
+      last_seen_q       <= 1'b0;
+      stall_q           <= 1'b0;
+      cal_last_issued_q <= 1'b0;
+      cal_end_q         <= 1'b0;
+    end else begin
+      if (issue_run && fifo_out_data.last) begin
+        end_issued_q <= 1'b1;
+      end
+      if (running && end_issued_q && last_result_i) begin
+        last_seen_q <= 1'b1;
+      end
+      if (run_missing) begin
+        stall_q <= 1'b1;
+      end
+      if (issue_cal && cal_vector_i.last) begin
+        cal_last_issued_q <= 1'b1;
+      end
+      if (calibrating && cal_last_issued_q && due) begin
+        cal_end_q <= 1'b1;
+      end
+    end
+  end
+
   // ==========================================================================
   // Error reports
   // ==========================================================================
+  tg_error_t underrun_err_q;
   tg_error_t underrun_err_d;
+  tg_error_t abort_err_q;
   tg_error_t abort_err_d;
 
   always_comb begin
@@ -466,13 +481,9 @@ module tmu_tg_period
     if (!rst_ni) begin
       underrun_err_q <= '0;
       abort_err_q    <= '0;
-      run_done_q     <= 1'b0;
-      cal_done_q     <= 1'b0;
     end else begin
       underrun_err_q <= underrun_err_d;
       abort_err_q    <= abort_err_d;
-      run_done_q     <= running && (state_d == ST_IDLE);
-      cal_done_q     <= calibrating && (state_d == ST_IDLE);
     end
   end
 
@@ -482,16 +493,30 @@ module tmu_tg_period
   // ==========================================================================
   // Control pulses
   // ==========================================================================
+  logic run_done_q;
+  logic cal_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_done_q <= 1'b0;
+      cal_done_q <= 1'b0;
+    end else begin
+      run_done_q <= running && (state_d == ST_IDLE);
+      cal_done_q <= calibrating && (state_d == ST_IDLE);
+    end
+  end
+
   assign abort_o       = abort;
   assign cal_start_o   = cal_start;
   assign drivers_off_o = abort || cal_start;
   assign run_done_o    = run_done_q;
   assign cal_done_o    = cal_done_q;
 
-  // Calibration fields used by the engine and the pin slices only
+  // Fields read by other units only
   logic unused_inputs;
   assign unused_inputs = ^{cal_cfg_i.samples, cal_cfg_i.nom_compare, cal_cfg_i.nom_drive,
-                           cal_cfg_i.ref_enable, vec_data_i.reserved, stage_vector_q.reserved};
+                           cal_cfg_i.ref_enable, vec_data_i.reserved,
+                           stage_vector_q.reserved};
 
   // ==========================================================================
   // Assertions
@@ -500,18 +525,26 @@ module tmu_tg_period
 
   assign issue_lead = issue_q.t0_cycle - now_q;
 
+  // FIFO and vector handshake
   `TMU_ASSERT(a_level_bound, level_q <= FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
   `TMU_ASSERT(a_level_count, level_q == FIFO_LEVEL_W'(stage_valid_q) + fifo_level
               + FIFO_LEVEL_W'(vector_issued), clk_i, rst_ni)
   `TMU_ASSERT(a_take_room, take |-> level_q < FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
   `TMU_ASSERT(a_push_room, stage_valid_q |-> fifo_in_ready, clk_i, rst_ni)
-  `TMU_ASSERT(a_ready_states, vec_ready_o |-> (state_q == ST_ARMED) || running, clk_i, rst_ni)
+  `TMU_ASSERT(a_ready_states, vec_ready_o |-> (state_q == ST_ARMED) || running,
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_nothing_after_end, end_taken_q |-> !vec_ready_o, clk_i, rst_ni)
+
+  // Issue
   `TMU_ASSERT(a_issue_states, issue_o.valid |-> active, clk_i, rst_ni)
-  `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1), clk_i, rst_ni)
-  `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid || issue_o.seq == $past(issue_o.seq)
-              + 1'b1, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_one_source, !(issue_run && issue_cal), clk_i, rst_ni)
-  `TMU_ASSERT(a_next_floor, active |-> next_int >= NEXT_INT_W'(LEAD), clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid
+              || issue_o.seq == $past(issue_o.seq) + 1'b1, clk_i, rst_ni)
+  `TMU_ASSERT(a_next_floor, active |-> next_int >= NextIntW'(LEAD), clk_i, rst_ni)
+
+  // Run end
   `TMU_ASSERT(a_drain_start, abort |=> state_q == ST_DRAINING, clk_i, rst_ni)
   `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT + 1) state_q == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_single_pulse, !(run_done_o && cal_done_o), clk_i, rst_ni)

@@ -23,14 +23,15 @@ module tmu_tg_result
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  localparam int unsigned COUNT_W = ROB_W + 1;
+  localparam int unsigned        CountW     = ROB_W + 1;
 
-  // A vector without compares is complete ENTRY_LAT cycles after its issue.
-  // Its entry is marked ready so that the head sees it complete one cycle
-  // before the result register, as a compared entry does after its outcome.
-  localparam int unsigned READY_DELAY = ENTRY_LAT + RESULT_LAT - 2;
+  // A vector without compares is marked ready in the cycle after ENTRY_LAT,
+  // the same point at which a compared vector would see its last outcome.
+  // The head is then complete one cycle later, and the result leaves
+  // RESULT_LAT cycles after completion.
+  localparam int unsigned        ReadyDelay = ENTRY_LAT + RESULT_LAT - 2;
 
-  localparam logic [COUNT_W-1:0] RobFull = COUNT_W'(ROB_DEPTH);
+  localparam logic [CountW-1:0]  RobFull    = CountW'(ROB_DEPTH);
 
   // ==========================================================================
   // Run window
@@ -40,19 +41,18 @@ module tmu_tg_result
 
   assign running = (state_i == ST_RUNNING);
 
-  // Entries, pointers and counts start empty for every run and are dropped
-  // after the abort cycle.
+  // Every run starts with an empty buffer, and an abort drops what is left
   assign clear   = !running || abort_i;
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
-  logic [COUNT_W-1:0]     outstanding_q;
-  logic                   run_issue;
-  logic                   rob_full;
-  logic                   alloc;
-  logic [ROB_W-1:0]       alloc_index;
-  logic [TG_PINS-1:0]     alloc_compared;
+  logic [CountW-1:0]  outstanding_q;
+  logic               run_issue;
+  logic               rob_full;
+  logic               alloc;
+  logic [ROB_W-1:0]   alloc_index;
+  logic [TG_PINS-1:0] alloc_compared;
 
   assign run_issue   = issue_i.valid && !issue_i.cal && running;
   assign rob_full    = (outstanding_q == RobFull);
@@ -64,8 +64,8 @@ module tmu_tg_result
   end
 
   // Ready delay for vectors without compares
-  logic [READY_DELAY-1:0]            empty_valid_q;
-  logic [READY_DELAY-1:0][ROB_W-1:0] empty_index_q;
+  logic [ReadyDelay-1:0]            empty_valid_q;
+  logic [ReadyDelay-1:0][ROB_W-1:0] empty_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,13 +74,13 @@ module tmu_tg_result
     end else if (clear) begin
       empty_valid_q <= '0;
     end else begin
-      empty_valid_q <= {empty_valid_q[READY_DELAY-2:0], alloc && (alloc_compared == '0)};
-      empty_index_q <= {empty_index_q[READY_DELAY-2:0], alloc_index};
+      empty_valid_q <= {empty_valid_q[ReadyDelay-2:0], alloc && (alloc_compared == '0)};
+      empty_index_q <= {empty_index_q[ReadyDelay-2:0], alloc_index};
     end
   end
 
   // ==========================================================================
-  // Outcomes
+  // Outcome decode
   // ==========================================================================
   logic [ROB_DEPTH-1:0][TG_PINS-1:0] report;
   logic [ROB_DEPTH-1:0][TG_PINS-1:0] report_fail;
@@ -127,19 +127,23 @@ module tmu_tg_result
     end else if (clear) begin
       entry_valid_q <= '0;
     end else begin
+      // Outcomes
       for (int entry = 0; entry < ROB_DEPTH; entry++) begin
         entry_pending_q[entry] <= entry_pending_q[entry] & ~report[entry];
         entry_fail_q[entry]    <= entry_fail_q[entry] | report_fail[entry];
       end
 
-      if (empty_valid_q[READY_DELAY-1]) begin
-        entry_ready_q[empty_index_q[READY_DELAY-1]] <= 1'b1;
+      // Vectors without compares
+      if (empty_valid_q[ReadyDelay-1]) begin
+        entry_ready_q[empty_index_q[ReadyDelay-1]] <= 1'b1;
       end
 
+      // Head leaves
       if (pop) begin
         entry_valid_q[head_q] <= 1'b0;
       end
 
+      // New vector
       if (alloc) begin
         entry_valid_q[alloc_index]    <= 1'b1;
         entry_ready_q[alloc_index]    <= (alloc_compared != '0);
@@ -162,7 +166,7 @@ module tmu_tg_result
       if (pop) begin
         head_q <= head_q + 1'b1;
       end
-      outstanding_q <= outstanding_q + COUNT_W'(alloc) - COUNT_W'(pop);
+      outstanding_q <= outstanding_q + CountW'(alloc) - CountW'(pop);
     end
   end
 
@@ -171,10 +175,10 @@ module tmu_tg_result
   // ==========================================================================
   logic [RES_SEQ_W-1:0] sent_q;
   logic                 last_sent_q;
-  logic                 error_result;
   logic                 res_valid_q;
   tg_result_t           res_data_q;
   logic                 res_last_q;
+  logic                 error_result;
 
   // The error result closes a run whose last result has not left
   assign error_result = running && abort_i && !last_sent_q;
@@ -202,6 +206,7 @@ module tmu_tg_result
     end
   end
 
+  // Results sent in this run
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q      <= '0;
@@ -239,10 +244,9 @@ module tmu_tg_result
 
   assign rob_err_o = rob_err_q;
 
-  // Issue fields used by the pin slices only
+  // Issue fields read by the pin slices only
   logic unused_issue;
-  assign unused_issue = ^{issue_i.sample, issue_i.set, issue_i.t0_cycle, issue_i.t0_frac,
-                          issue_i.seq[SEQ_W-1:ROB_W]};
+  assign unused_issue = ^{issue_i.sample, issue_i.set, issue_i.t0_cycle, issue_i.t0_frac};
 
   // ==========================================================================
   // Assertions
@@ -251,11 +255,12 @@ module tmu_tg_result
   logic [SEQ_W-1:0]     issued_q;
   logic [RES_SEQ_W-1:0] results_q;
 
+  // Reference counts, kept through the drain for the error result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q  <= '0;
       results_q <= '0;
-    end else if (!running && state_i != ST_DRAINING) begin
+    end else if (!running && (state_i != ST_DRAINING)) begin
       issued_q  <= '0;
       results_q <= '0;
     end else begin
@@ -270,12 +275,12 @@ module tmu_tg_result
 
   `TMU_ASSERT(a_issue_order, run_issue |-> issue_i.seq == issued_q, clk_i, rst_ni)
   `TMU_ASSERT(a_alloc_free, alloc |-> !entry_valid_q[alloc_index], clk_i, rst_ni)
+  `TMU_ASSERT(a_outstanding, outstanding_q == CountW'($countones(entry_valid_q)),
+              clk_i, rst_ni)
   `TMU_ASSERT(a_head_index, pop |-> head_q == sent_q[ROB_W-1:0], clk_i, rst_ni)
   `TMU_ASSERT(a_result_order, res_valid_o |-> res_data_o.seq == results_q, clk_i, rst_ni)
   `TMU_ASSERT(a_result_per_vector, res_valid_o && res_last_o && !res_data_o.error
               |-> RES_SEQ_W'(issued_q) == results_q + 1'b1, clk_i, rst_ni)
-  `TMU_ASSERT(a_outstanding, outstanding_q == COUNT_W'($countones(entry_valid_q)),
-              clk_i, rst_ni)
   `TMU_ASSERT(a_one_error_result, error_result |=> !error_result, clk_i, rst_ni)
 
   for (genvar pin = 0; pin < TG_PINS; pin++) begin : g_outcome_check
