@@ -402,7 +402,12 @@ module tmu_tg_period
     end
   end
 
-  assign issue_o = issue_q;
+  // No vector is issued in the abort cycle. Errors of other units are known
+  // only in that cycle, so the registered issue is masked at the output.
+  always_comb begin
+    issue_o       = issue_q;
+    issue_o.valid = issue_q.valid && !abort;
+  end
 
   // Vector number, counted from the arm
   always_ff @(posedge clk_i or negedge rst_ni) begin
