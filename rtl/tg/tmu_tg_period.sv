@@ -380,8 +380,11 @@ module tmu_tg_period
     issue_d.t0_cycle = now_q + CYCLE_W'(next_int);
     issue_d.t0_frac  = next_q[FRAC_W-1:0];
     if (issue_cal) begin
-      issue_d.sample = cal_vector_i.sample;
-      issue_d.last   = cal_vector_i.last;
+      // The engine loads its position in the start cycle and describes the
+      // first vector only from the next one. That vector always opens the
+      // first search step, so it is issued as a sample vector here.
+      issue_d.sample = cal_start || cal_vector_i.sample;
+      issue_d.last   = !cal_start && cal_vector_i.last;
       issue_d.codes  = {TG_PINS{PIN_KEEP}};
     end else begin
       issue_d.last   = fifo_out_data.last;
@@ -453,7 +456,7 @@ module tmu_tg_period
       if (run_missing) begin
         stall_q <= 1'b1;
       end
-      if (issue_cal && cal_vector_i.last) begin
+      if (issue_cal && issue_d.last) begin
         cal_last_issued_q <= 1'b1;
       end
       if (calibrating && cal_last_issued_q && due) begin
