@@ -501,24 +501,14 @@ module tmu_tg_period
   // ==========================================================================
   // Control pulses
   // ==========================================================================
-  logic run_done_q;
-  logic cal_done_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_done_q <= 1'b0;
-      cal_done_q <= 1'b0;
-    end else begin
-      run_done_q <= running && (state_d == ST_IDLE);
-      cal_done_q <= calibrating && (state_d == ST_IDLE);
-    end
-  end
-
+  // The done pulses mark the last active cycle, so the registered interrupt
+  // flags show them from the first IDLE cycle on.
   assign abort_o       = abort;
   assign cal_start_o   = cal_start;
   assign drivers_off_o = abort || cal_start;
-  assign run_done_o    = run_done_q;
-  assign cal_done_o    = cal_done_q;
+  assign run_done_o    = run_done;
+  assign cal_done_o    = cal_done;
 
   // Fields read by other units only
   logic unused_inputs;
