@@ -547,4 +547,14 @@ module tmu_tg_period
   `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT + 1) state_q == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_single_pulse, !(run_done_o && cal_done_o), clk_i, rst_ni)
 
+  // Corner cases
+  `TMU_COVER(c_level_full, level_q == FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `TMU_COVER(c_issue_every_cycle, issue_o.valid && !issue_o.cal ##1 issue_o.valid, clk_i, rst_ni)
+  `TMU_COVER(c_underrun, underrun_err_d.valid, clk_i, rst_ni)
+  `TMU_COVER(c_start_with_abort, (state_q == ST_ARMED) && start && abort_cmd, clk_i, rst_ni)
+  `TMU_COVER(c_abort_at_run_end, running && end_issued_q && (last_result_i || last_seen_q)
+             && pins_idle_i && abort_cmd, clk_i, rst_ni)
+  `TMU_COVER(c_abort_after_last, abort && last_seen_q, clk_i, rst_ni)
+  `TMU_COVER(c_cal_done, cal_done, clk_i, rst_ni)
+
 endmodule

@@ -283,6 +283,13 @@ module tmu_tg_result
               |-> RES_SEQ_W'(issued_q) == results_q + 1'b1, clk_i, rst_ni)
   `TMU_ASSERT(a_one_error_result, error_result |=> !error_result, clk_i, rst_ni)
 
+  // Corner cases
+  `TMU_COVER(c_rob_full, rob_err_q.valid, clk_i, rst_ni)
+  `TMU_COVER(c_error_result, error_result, clk_i, rst_ni)
+  `TMU_COVER(c_abort_after_last, running && abort_i && last_sent_q, clk_i, rst_ni)
+  `TMU_COVER(c_result_every_cycle, res_valid_o ##1 res_valid_o, clk_i, rst_ni)
+  `TMU_COVER(c_empty_vector_result, pop && (entry_compared_q[head_q] == '0), clk_i, rst_ni)
+
   for (genvar pin = 0; pin < TG_PINS; pin++) begin : g_outcome_check
     `TMU_ASSERT(a_one_lane_per_entry, running && outcome_i[pin][0].valid
                 && outcome_i[pin][1].valid |-> outcome_i[pin][0].index
