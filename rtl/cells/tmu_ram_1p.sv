@@ -18,23 +18,43 @@ module tmu_ram_1p #(
 );
 
 `ifdef TMU_USE_MACROS
-  // ASAP7 macro, 256 words of 32 bits
-  localparam int unsigned MACRO_W = 32;
+  if (DEPTH == 64) begin : g_macro_64
+    // ASAP7 macro, 64 words of 256 bits
+    localparam int unsigned MACRO_W = 256;
 
-  logic [MACRO_W-1:0] macro_rdata;
+    logic [MACRO_W-1:0] macro_rdata;
 
-  fakeram7_256x32 u_macro (
-    .clk     (clk_i),
-    .ce_in   (en_i),
-    .we_in   (we_i),
-    .addr_in (addr_i),
-    .wd_in   (MACRO_W'(wdata_i)),
-    .rd_out  (macro_rdata)
-  );
+    fakeram7_64x256 u_macro (
+      .clk     (clk_i),
+      .ce_in   (en_i),
+      .we_in   (we_i),
+      .addr_in (addr_i),
+      .wd_in   (MACRO_W'(wdata_i)),
+      .rd_out  (macro_rdata)
+    );
 
-  assign rdata_o = macro_rdata[WIDTH-1:0];
+    assign rdata_o = macro_rdata[WIDTH-1:0];
 
-  `TMU_ASSERT_INIT(a_macro_fit, DEPTH == 256 && WIDTH <= MACRO_W)
+    `TMU_ASSERT_INIT(a_macro_fit, WIDTH <= MACRO_W)
+  end else begin : g_macro_256
+    // ASAP7 macro, 256 words of 32 bits
+    localparam int unsigned MACRO_W = 32;
+
+    logic [MACRO_W-1:0] macro_rdata;
+
+    fakeram7_256x32 u_macro (
+      .clk     (clk_i),
+      .ce_in   (en_i),
+      .we_in   (we_i),
+      .addr_in (addr_i),
+      .wd_in   (MACRO_W'(wdata_i)),
+      .rd_out  (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[WIDTH-1:0];
+
+    `TMU_ASSERT_INIT(a_macro_fit, DEPTH == 256 && WIDTH <= MACRO_W)
+  end
 `else
   // Simulation model
   logic [WIDTH-1:0] mem_q [DEPTH];

@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tmu_pkg.sv"
 // Concurrent assertions read the reset in their disable condition, which the
 // linter counts as a synchronous use of the asynchronous reset.
 lint_off -rule SYNCASYNCNET
+
+// The timing generator package serves every unit of that block in the same way.
+lint_off -rule UNUSEDPARAM -file "*tmu_tg_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*tmu_tg_pkg.sv"
