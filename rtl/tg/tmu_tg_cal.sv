@@ -130,6 +130,10 @@ module tmu_tg_cal
   // ==========================================================================
   // Settings
   // ==========================================================================
+  logic          [ CAL_COUNT_W-1:0] start_samples;
+
+  assign start_samples = CAL_COUNT_W'(SAMPLES_MIN) << cal_cfg_i.samples;
+
   // The registers can be rewritten while calibrating, so every value the
   // engine uses is taken once at the start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,9 +153,9 @@ module tmu_tg_cal
       period_q <= cal_cfg_i.period;
       decide_at_q <= cal_cfg_i.period - CAL_PERIOD_W'(DECIDE_LEAD);
       switch_at_q <= cal_cfg_i.period - 1'b1;
-      sample_count_q <= CAL_COUNT_W'(SAMPLES_MIN) << cal_cfg_i.samples;
-      half_count_q <= CAL_COUNT_W'(SAMPLES_MIN / 2) << cal_cfg_i.samples;
-      last_index_q <= (CAL_COUNT_W'(SAMPLES_MIN) << cal_cfg_i.samples) + CAL_COUNT_W'(CAL_GAP - 1);
+      sample_count_q <= start_samples;
+      half_count_q <= start_samples >> 1;
+      last_index_q <= start_samples + CAL_COUNT_W'(CAL_GAP - 1);
       compare_base_q <= cal_cfg_i.nom_compare - BASE_SHIFT;
       drive_base_q <= cal_cfg_i.nom_drive - BASE_SHIFT;
       nom_drive_q <= cal_cfg_i.nom_drive;
@@ -227,9 +231,16 @@ module tmu_tg_cal
     end
   end
 
+  // The start cycle shows the first vector directly, because the position is
+  // only reset at its end.
   always_comb begin
-    cal_vector_o.sample = (vector_q < sample_count_q);
-    cal_vector_o.last   = final_vector;
+    if (cal_start_i) begin
+      cal_vector_o.sample = 1'b1;
+      cal_vector_o.last   = 1'b0;
+    end else begin
+      cal_vector_o.sample = (vector_q < sample_count_q);
+      cal_vector_o.last   = final_vector;
+    end
   end
 
   assign cal_ctrl_o.phase     = phase_q;
