@@ -578,7 +578,7 @@ module tmu_tg_cal
       fixture_d = FIX_REFERENCE;
     end else if (loopback_due && !abort_i) begin
       fixture_d = FIX_LOOPBACK;
-    end else if (cal_end || drain_end || (state_i == ST_IDLE)) begin
+    end else if ((cal_end && !abort_i) || drain_end || (state_i == ST_IDLE)) begin
       fixture_d = FIX_NORMAL;
     end
   end
