@@ -113,7 +113,7 @@ def compare_edges(case, log, instance, diffs):
 
 def check(case, log):
     predictions = predict(case, log)
-    diffs = []
+    diffs = [(0, "testbench fail", "-", "-", text) for text in log.fail]
     for instance, prediction in predictions.items():
         compare_keyed("take", instance, prediction.take, log.of("take", instance), 1, diffs,
                       hex_fields=(0,))

@@ -227,6 +227,7 @@ class Log:
     fix    [(instance, cycle, value)]
     irq    [(instance, cycle, value)]
     edge   [(instance, pin, channel, fs)], pin -1 for the reference channel
+    fail   [text], errors that the testbench reported itself
     end    last cycle, None when the end line is missing
     """
     apb: list = field(default_factory=list)
@@ -240,6 +241,7 @@ class Log:
     fix: list = field(default_factory=list)
     irq: list = field(default_factory=list)
     edge: list = field(default_factory=list)
+    fail: list = field(default_factory=list)
     end: int = None
 
     def of(self, kind, instance):
@@ -260,6 +262,9 @@ def parse_log(path):
         kind, args = text[0], text[1:]
         if log.end is not None:
             raise FormatError(f"{where}: item after the end line")
+        if kind == "fail":
+            log.fail.append(" ".join(args))
+            continue
         try:
             if kind == "apb":
                 if len(args) != 8 or args[2] not in ("W", "R"):

@@ -1,0 +1,413 @@
+==================================================
+Tynset-TMU Timing Generator Verification Plan
+==================================================
+
+1. Method
+=========
+
+The timing generator is verified at its top, ``tmu_tg_top``, against one
+transaction-level reference model written in Python from the Tynset-TMU
+Timing Generator Interface Specification alone, without reference to the
+RTL. A case file describes the stimulus of a run: APB transactions, vectors,
+starts, resets, path skews, device waveforms and the faults that the macro
+model injects. The SystemVerilog testbench runs the case on two instances of
+the block and writes a log of everything seen at their ports. The checker
+feeds the model with the case and with the stimulus as it was applied, and
+compares every DUT output in the log with the prediction, exactly and cycle
+by cycle.
+
+Expected values come only from the model. Where the specification leaves a
+point open, the reading taken is listed in section 5, and the specification
+decides any disagreement between model and RTL.
+
+2. Reference Model
+==================
+
+2.1 Files
+---------
+
+The model and its tools are in ``dv/tg/model``, as listed in the following
+table. They need Python 3 and its standard library only.
+
+.. list-table:: Model files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``tg_case.py``
+     - readers of case and log files, writer of case files
+   * - ``tg_model.py``
+     - cycle-accurate model of one instance
+   * - ``check.py``
+     - comparison of a log with the model
+   * - ``selftest.py``
+     - self-tests of the model and the checker
+
+2.2 Structure
+-------------
+
+One model object stands for one instance. Two instances are two objects fed
+the same start cycles and their own APB, vector, reset and return stimulus.
+The model steps through every cycle of the log. In each cycle it reads the
+state held during that cycle and schedules every change for a later cycle,
+so the order in which the units act within a cycle does not matter. Event
+fire cycles, return due cycles, result cycles and state changes are kept in
+tables keyed by cycle.
+
+The model takes from the log what the environment did: the completion cycle,
+address and write data of every APB access, the ``start`` cycles, the ``rst``
+changes and the returns presented by the macro model. From these it
+predicts the DUT outputs listed in the following table.
+
+.. list-table:: Predicted outputs
+   :header-rows: 1
+
+   * - Output
+     - Rule
+   * - take cycles
+     - ``vec_ready_o`` high in cycle c in ARMED or RUNNING, with LEVEL below 16
+       and END_TAKEN clear in that cycle
+   * - ``ev`` lines
+     - fire cycle, vernier code and action of every event taken by its
+       queue, the driver-off events after an abort and at the start of a
+       calibration
+   * - ``ref`` lines
+     - reference rise and fall of every calibration vector of the compare
+       phases when REF_ENABLE is set
+   * - ``res`` lines
+     - result word, last flag and cycle R_v of every issued vector, and the
+       error result of an aborted run
+   * - ``fix`` and ``irq`` lines
+     - value in cycle 0 and every change
+   * - ``apb`` lines
+     - PSLVERR, PRDATA of reads, and the completion cycle of register
+       accesses
+
+The vector source is modelled from the case. Vector k is offered from the
+first cycle at or after its case cycle that follows the take of vector k - 1,
+and is taken in the first cycle in which the predicted ready is high. After a
+first difference the model keeps its own take cycles, so later differences
+follow from the first one.
+
+2.3 Reset
+---------
+
+An ``rst`` line gives the level of ``rst_ni`` from its cycle on. Every state
+of the model returns to reset in a cycle with ``rst_ni`` low. After a rise in
+cycle r the synchronized reset holds the block through cycle r + 2, the first
+state change is taken at edge r + 3, and PREADY is first high in cycle r + 3.
+Cycles before the first ``rst`` line count as reset. The timing memories keep
+their contents through a reset.
+
+2.4 Calibration
+---------------
+
+The model runs the search of every pin on the sample returns found in the
+log. It counts the high comparator bits of the returns due for the sample
+vectors of a step, takes the decision in the decision cycle of that step and
+places the next step's strobe at the new search time. The deskew values
+written, CAL_STATUS, the calibration errors and the drive-phase events of
+each pin all follow from these decisions. The model does not compute what
+the fixture shows the comparators, because that is the testbench's macro
+model. It checks only that every due return arrived and that no other
+return did.
+
+2.5 Unpredictable Cases
+-----------------------
+
+The model stops with an error, and the check fails, when a case makes an
+output undefined by the specification: a vector that uses a timing memory
+word that was never written, or a change of a calibration register while a
+calibration is armed or running. A read of a timing memory word compares
+only the bytes that have been written.
+
+3. Testbench
+============
+
+The testbench ``tb_tg_top`` in ``dv/tg/tb`` drives two instances of
+``tmu_tg_top`` on one clock from a case file. It holds per instance an APB4
+master, a vector source, a reset driver and a model of the timing macro, the
+pin electronics, the fixture and the device, and writes the log of section 4.
+``dv/tg/run_cases.py`` builds it with Verilator, runs each case and calls
+the checker.
+
+3.1 Testbench Details
+---------------------
+
+4. Case and Log Files
+=====================
+
+4.1 Conventions
+---------------
+
+Both files are text with whitespace-separated fields, one item per line. A
+``#`` starts a comment. Numbers are decimal unless written ``0x``, and the
+log fields marked hexadecimal below are read as hexadecimal with or without
+``0x``. Cycle c counts rising edges of ``clk_i`` from the start of
+simulation and is the interval after edge c. An input applied for cycle c is
+set up before edge c + 1, and an output in cycle c is the value driven during
+cycle c. Instances are numbered 0 and 1, pins 0 to 7 and channels 0 to 5 (E0
+to E3, C0, C1).
+
+4.2 Case File
+-------------
+
+Case files are ``dv/tg/tests/cases/NAME.case``. Their lines are listed in the
+following table. Every case starts with both instances in reset for cycles 0
+to 3.
+
+.. list-table:: Case file lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``cycles N``
+     - the testbench ends after cycle N
+   * - ``seed S``
+     - seed of the macro model's jitter
+   * - ``jitter FS``
+     - RMS jitter of every edge in fs, 0 for none
+   * - ``skew I P C FS``
+     - signed path skew of instance I, pin P, channel C in fs (default 0)
+   * - ``device I P FS LEVEL``
+     - the device drives pin P of instance I to LEVEL (0 low, 1 high, 2 mid)
+       from device-plane time FS on, in time order, mid before the first
+   * - ``reset I C N``
+     - ``rst_ni`` of instance I low from cycle C for N cycles
+   * - ``apb I C W ADDR DATA STRB``
+     - APB write of instance I, set up in the first cycle at or after C that
+       follows the completion of the previous transaction of I
+   * - ``apb I C R ADDR``
+     - APB read, likewise
+   * - ``vec I C WORD``
+     - vector word offered by the source of instance I from the first cycle
+       at or after C that follows the take of the previous vector
+   * - ``start C``
+     - ``start_i`` high in cycle C
+   * - ``drop I P L C``
+     - the macro model withholds the return of instance I, pin P, lane L due
+       in cycle C
+   * - ``spurious I P L C H LO G``
+     - the macro model presents an extra return in cycle C with the bits H,
+       LO and G
+
+4.3 Log File
+------------
+
+The testbench writes one log line per item as listed in the following table.
+The ``apb``, ``take``, ``start``, ``rst`` and ``ret`` lines are stimulus as
+applied. The others are DUT outputs, except ``edge`` and ``fail``, which
+report on the testbench itself.
+
+.. list-table:: Log file lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``apb I C W|R ADDR WDATA STRB RDATA ERR``
+     - an access of instance I whose access phase had PREADY high in cycle C,
+       with ADDR, WDATA and RDATA hexadecimal
+   * - ``take I C WORD``
+     - a vector taken in cycle C, WORD hexadecimal
+   * - ``start C``
+     - ``start_i`` high in cycle C
+   * - ``rst I C V``
+     - ``rst_ni`` of instance I at V from cycle C on
+   * - ``ret I C P L H LO G``
+     - a return presented on pin P, lane L in cycle C
+   * - ``ev I C P CH CODE ACT``
+     - an event on ``event_o[P][CH]`` in cycle C
+   * - ``ref I C CODE ACT``
+     - an event on ``ref_event_o`` in cycle C
+   * - ``res I C WORD LAST``
+     - ``res_valid_o`` high in cycle C, WORD hexadecimal
+   * - ``fix I C V``
+     - ``fixture_o`` at V from cycle C, also in cycle 0
+   * - ``irq I C V``
+     - ``irq_o`` at V from cycle C, also in cycle 0
+   * - ``edge I P CH FS``
+     - device-plane time without jitter of the edge of an event, in the order
+       of the ``ev`` lines of that channel, pin -1 for the reference channel
+   * - ``fail TEXT``
+     - an error found by the testbench
+   * - ``end C``
+     - the last simulated cycle
+
+4.4 Macro Model Figures
+-----------------------
+
+The macro model follows the Timing Macro Contract of the specification
+(section 12) with the figures of the following table. An event of channel c
+of pin p in cycle f with code k gives an edge at device time
+f·T + k·T/256 + D + skew(p, c) + jitter, where the reference channel has no
+skew. Every return is presented 8 cycles after the fire cycle of the event
+that completes it.
+
+.. list-table:: Macro model figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - clock period T
+     - 2,777,778 fs
+   * - macro delay D
+     - 1,000,000 fs
+   * - return latency
+     - 8 cycles
+
+5. Readings Taken
+=================
+
+The specification leaves the points of the following table open or
+ambiguous. The model takes the reading given, and a case that depends on one
+of them tests that reading.
+
+.. list-table:: Readings of the specification
+   :header-rows: 1
+
+   * - Point
+     - Reading taken
+   * - write with no strobe
+     - completes without PSLVERR and changes nothing at any address, mapped
+       or not
+   * - PRDATA of a write or of an access with PSLVERR
+     - not defined, not checked
+   * - DESKEW read
+     - bits 9:0 hold the two's complement value, bits 31:10 read as zero
+   * - completion of timing memory accesses
+     - only the lower bound, the cycle after the setup phase, is checked
+   * - vector issue in the abort cycle a
+     - no vector is issued from cycle a on, vectors are still taken in cycle a
+       and flushed
+   * - ERR_VECTOR of an abort
+     - VECTOR_COUNT after the issue of cycle e, which is its final value
+   * - result that has left, reorder limit
+     - a result leaving in cycle i has left when a vector is issued in cycle
+       i
+   * - window closing not after its opening (code 2 cause 3)
+     - reported on channel C1 after the past, order and full checks of C1.
+       The closing is not taken, the opening is taken if its own checks pass
+   * - CHANNEL of a macro error
+     - C0 (4) for lane 0, C1 (5) for lane 1
+   * - errors with equal code, pin and channel in one cycle
+     - the lower cause is recorded
+   * - record and IRQ_FLAGS of an error detected in cycle e
+     - shown from cycle e + 2, for every error including calibration errors
+   * - IRQ_FLAGS.DONE and CAL_DONE
+     - set from the first IDLE cycle, so ``irq_o`` rises one cycle later
+   * - error detected in the last cycle of a run or calibration
+     - the run or calibration ends by abort, with no DONE or CAL_DONE
+   * - ABORT access in the abort cycle a
+     - no effect and no PSLVERR
+   * - returns in the start cycle s
+     - ignored, as the block is still ARMED or CAL_ARMED
+   * - VECTOR_COUNT in a calibration
+     - counts calibration vectors, gap vectors included, numbered from 0.
+       ERR_VECTOR of a missing return in a calibration is that number
+   * - reference events
+     - placed in every vector of the compare phases, gap vectors included
+   * - fixture route
+     - 2 from the issue cycle of the first vector of phase E0, kept through
+       DRAINING, 0 from the first IDLE cycle
+   * - search ended at step 0
+     - CAL_STATUS and the error are taken at the decision of step 0
+   * - deskew and CAL_STATUS written by a decision in cycle D
+     - readable from cycle D + 1
+   * - calibration registers
+     - taken at CAL_ARM. A change while CAL_ARMED or CALIBRATING is not
+       predicted
+   * - END_TAKEN
+     - cleared by ARM and by CAL_ARM, kept after the run ends
+   * - ABORT in ARMED or CAL_ARMED
+     - the driver state of the pins is kept
+   * - end of a calibration
+     - no driver-off event, the driver state is off
+   * - fire cycle comparisons
+     - modulo 2^20 as written, so a channel left unused for 2^19 cycles or more
+       fails the order check on its next event
+
+6. Checker
+==========
+
+``python3 dv/tg/model/check.py CASE LOG`` runs the model for both instances
+and compares every predicted output with the log. It prints ``PASS name`` or
+``FAIL name`` followed by the number of differences and the first 20 in
+cycle order, each with its cycle, instance, kind, expected and seen value.
+Its exit status is listed in the following table.
+
+.. list-table:: Checker exit status
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - 0
+     - every output matches
+   * - 1
+     - at least one difference, a ``fail`` line of the testbench, an APB
+       transaction of the case without completion, or an applied APB
+       transaction that differs from the case
+   * - 2
+     - the case or log cannot be read (an unparsed line, no ``end`` line, an
+       ``end`` before the case's last cycle), or the model cannot predict the
+       case (section 2.5)
+
+The checker also compares every ``edge`` line with the time computed from
+its own ``ev`` or ``ref`` line and the case skew, to within 1 fs, which
+checks the macro model's timing.
+
+7. Self-Tests
+=============
+
+``python3 dv/tg/model/selftest.py`` runs the self-tests of the following
+table and exits with status 1 if any fails. They check the model against
+values worked out by hand from the specification.
+
+.. list-table:: Self-tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_rounding``
+     - rounding to the vernier step, ties up, carry into the next cycle
+   * - ``test_issue_rule``
+     - issue cycles at P = T and P = 1.1 T
+   * - ``test_results_rule``
+     - result cycle rule of the reorder buffer
+   * - ``test_queue``
+     - past, order and full checks, modulo 2^20 comparison
+   * - ``test_lead_and_issue``
+     - first issue in cycle s + 1, events at t0 + offset, deskew -0.3 T at
+       P = 1.1 T without a timing error
+   * - ``test_order_error``
+     - two events of one channel in one cycle at P = 1.5 T, error record,
+       driver-off events and error result of the abort
+   * - ``test_underrun_and_drain``
+     - underrun at s + 1, STATE through DRAINING to IDLE
+   * - ``test_result_cycles``
+     - result f + 11, a vector without compares behind it, fail and
+       compared masks
+   * - ``test_window_and_glitch``
+     - window events and the glitch rule
+   * - ``test_search``
+     - search on synthetic samples, found, not found, falling edge of E3
+   * - ``test_calibration``
+     - a whole calibration with a synthetic fixture, fixture route, deskew
+       values, CAL_STATUS, reference events
+   * - ``test_round_trip``
+     - case writer and readers, a passing log, a failing log, a log without
+       an end line and one with an unparsed line
+
+8. Cases
+========
+
+The cases are in ``dv/tg/tests/cases`` and are listed in the following table
+with what each covers.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``smoke``
+     - arm, five vectors on pins 0 to 3, software start, CL, CH and CM
+       against a device held high
