@@ -273,7 +273,9 @@ of them tests that reading.
    * - PRDATA of a write or of an access with PSLVERR
      - not defined, not checked
    * - DESKEW read
-     - bits 9:0 hold the two's complement value, bits 31:10 read as zero
+     - the signed value sign-extended to 32 bits, because the register holds
+       a value of -256 to 255 and lists no reserved field. Bits 31:10 of a
+       write are ignored
    * - completion of timing memory accesses
      - only the lower bound, the cycle after the setup phase, is checked
    * - vector issue in the abort cycle a
@@ -294,7 +296,9 @@ of them tests that reading.
    * - record and IRQ_FLAGS of an error detected in cycle e
      - shown from cycle e + 2, for every error including calibration errors
    * - IRQ_FLAGS.DONE and CAL_DONE
-     - set from the first IDLE cycle, so ``irq_o`` rises one cycle later
+     - set in the first IDLE cycle and readable from the cycle after it, as
+       an error reported in cycle a is shown from a + 1. ``irq_o`` rises one
+       cycle later again
    * - error detected in the last cycle of a run or calibration
      - the run or calibration ends by abort, with no DONE or CAL_DONE
    * - ABORT access in the abort cycle a

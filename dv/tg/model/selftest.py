@@ -314,9 +314,9 @@ def test_calibration():
                             next(i.cycle for i in log.apb
                                  if i.addr == 0x800 + 0x20 * pin + 4 * chan))]
                 for chan in range(6)}
-        assert desk[C0] == truth[pin] & 0x3FF and desk[C0 + 1] == truth[pin] & 0x3FF
+        assert desk[C0] == truth[pin] & 0xFFFF_FFFF and desk[C0 + 1] == truth[pin] & 0xFFFF_FFFF
         for chan in range(4):
-            assert desk[chan] == -drive[pin] & 0x3FF, (pin, chan, desk[chan], drive[pin])
+            assert desk[chan] == -drive[pin] & 0xFFFF_FFFF, (pin, chan, desk[chan], drive[pin])
     flags = data[(0x10, next(i.cycle for i in log.apb if i.addr == 0x10))]
     assert flags == 1 << 5, hex(flags)
     refs = [item for item in out.ref if item[0] < s + 40]

@@ -591,12 +591,12 @@ class Instance:
         if run is not None and self.state == RUNNING and run.end_result is not None \
                 and c >= self.max_fire:
             self.run_state = None
-            self.flag_sets[c + 1] |= 1 << IRQ_DONE
+            self.flag_sets[c + 2] |= 1 << IRQ_DONE
             self.at(c + 1, self.become_idle)
         cal = self.cal
         if cal is not None and self.state == CALIBRATING and c == cal.end_cycle:
             self.cal = None
-            self.flag_sets[c + 1] |= 1 << IRQ_CAL_DONE
+            self.flag_sets[c + 2] |= 1 << IRQ_CAL_DONE
             self.fixture_at[c + 1] = 0
             self.driver_on = [False] * PINS
             self.at(c + 1, self.become_idle)
@@ -683,7 +683,7 @@ class Instance:
             elif kind == "period":
                 expect.rdata = self.period[index]
             elif kind == "deskew":
-                expect.rdata = self.deskew[index[0]][index[1]] & 0x3FF
+                expect.rdata = self.deskew[index[0]][index[1]] & WORD_MASK
             else:
                 value, defined = self.timing_word(*index)
                 expect.rdata = value
