@@ -392,6 +392,9 @@ values worked out by hand from the specification.
        compared masks
    * - ``test_window_and_glitch``
      - window events and the glitch rule
+   * - ``test_reset``
+     - PREADY from the third edge after the release, a reset in mid-run,
+       timing memory kept
    * - ``test_search``
      - search on synthetic samples, found, not found, falling edge of E3
    * - ``test_calibration``

@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import check  # noqa: E402
 from tg_case import Apb, ApbLog, Case, Log, parse_case, write_case  # noqa: E402
 from tg_model import (  # noqa: E402
-    ACT_HIGH, ACT_LOW, ACT_OFF, ACT_STROBE, C0, CAUSE_FULL, CAUSE_ORDER, CAUSE_PAST, CH, CL,
+    ACT_HIGH, ACT_LOW, ACT_OFF, C0, CAUSE_FULL, CAUSE_ORDER, CAUSE_PAST, CH, CL,
     CM, D0, D1, E1, E3, KEEP, LEAD, MASK, EventQueue, Instance, Search, deskew_of,
     issue_cycle, result_cycle, round_edge)
 
@@ -245,6 +245,30 @@ def test_window_and_glitch():
     assert all(ev[4] == 1 for ev in opens)
 
 
+def test_reset():
+    # a reset in mid-run: outputs low at once, registers cleared, tables kept
+    words = [codes([D1] * 8)] * 8 + [codes([D1] * 8) | 1 << 30]
+    apbs = timing_set(0, [0, 0x40, 0, 0, 0, 0], pins=[0])
+    apbs += timing_set(0, [0, 0, 0, 0, 0, 0], pins=range(1, 8))
+    apbs += [write(5, 0x400, 0x30000), write(5, 0x0C, 0xFF), write(5, 0x04, 1),
+             write(300, 0x04, 2), read(330, 0x1000 + 4), read(330, 0x08), read(330, 0x1C),
+             read(330, 0x0C)]
+    reset_at, release = 310, 320
+    case, log = scenario(apbs, [(0, word) for word in words], 400,
+                         rst=((0, 0), (RESET_RELEASE, 1), (reset_at, 0), (release, 1)))
+    instance, out = simulate(case, log)
+    assert instance.ready_from(RESET_RELEASE) == RESET_RELEASE + 3
+    assert instance.ready_from(reset_at + 1) == release + 3
+    first = log.apb[0]
+    assert first.cycle == RESET_RELEASE + 3 + TIMING_WAIT, first.cycle
+    assert all(cycle < reset_at for cycle, *_ in out.ev)
+    assert all(cycle < reset_at for cycle, *_ in out.res)
+    late = [(item.addr, expect.rdata) for item, expect in zip(log.apb, out.apb)
+            if not item.write and item.cycle >= release + 3]
+    assert late == [(0x1004, 0x40), (0x08, 0), (0x1C, 0), (0x0C, 0)], late
+    assert out.fix == [(0, 0)]
+
+
 # ----------------------------------------------------------------------------
 # Calibration
 # ----------------------------------------------------------------------------
@@ -382,7 +406,7 @@ def test_round_trip():
 
 TESTS = [test_rounding, test_issue_rule, test_results_rule, test_queue, test_lead_and_issue,
          test_order_error, test_underrun_and_drain, test_result_cycles, test_window_and_glitch,
-         test_search, test_calibration, test_round_trip]
+         test_reset, test_search, test_calibration, test_round_trip]
 
 
 def main():

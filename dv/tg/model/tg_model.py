@@ -1,17 +1,6 @@
 # ============================================================================
 # tg_model.py : cycle-accurate reference model of the timing generator
 # ============================================================================
-"""Reference model of one tmu_tg_top instance.
-
-Instance(index, case, log).run() predicts every DUT output of one instance
-from the case file and the stimulus recorded in the log (APB completion
-cycles and data, start, rst and ret lines). predict(case, log) runs both
-instances and returns {instance: Prediction}.
-
-Cycle c is the interval after rising edge c. State values are those held
-during a cycle. step(c) reads the state of cycle c and schedules every
-change for cycle c + 1 or later.
-"""
 
 import bisect
 from collections import defaultdict, deque
@@ -41,7 +30,6 @@ FRAC = 16
 WORD_MASK = 0xFFFF_FFFF
 
 IDLE, ARMED, RUNNING, DRAINING, CAL_ARMED, CALIBRATING = range(6)
-STATE_NAMES = ("IDLE", "ARMED", "RUNNING", "DRAINING", "CAL_ARMED", "CALIBRATING")
 
 D0, D1, CL, CH, CM, MASK, KEEP = range(7)
 E0, E1, E2, E3, C0, C1 = range(6)
@@ -344,6 +332,11 @@ def reset_windows(changes, last):
 # One instance
 # ----------------------------------------------------------------------------
 class Instance:
+    """One tmu_tg_top instance, fed with the case and the stimulus of the log.
+
+    run() returns the Prediction of every DUT output. step(c) reads the state
+    held during cycle c and schedules every change for cycle c + 1 or later.
+    """
 
     def __init__(self, index, case, log, responder=None):
         self.index = index
@@ -732,7 +725,8 @@ class Instance:
             bits = self.timing_bits(index[2])
             value = merged(old) & bits
             defined = (defined | mask) & bits
-            self.at(c + 1, lambda _, k=index, v=value, d=defined: self.timing.__setitem__(k, (v, d)))
+            self.at(c + 1, lambda _, k=index, v=value, d=defined:
+                    self.timing.__setitem__(k, (v, d)))
             return 0
 
         addr = index
@@ -877,7 +871,8 @@ class Instance:
                 compared |= 1 << pin
                 fire, vernier = self.edge(t0, pin, tset, C0)
                 if not window:
-                    events.append((pin, C0, vernier, ACT_STROBE, fire, (LANE_C0, code, False), False))
+                    lane = (LANE_C0, code, False)
+                    events.append((pin, C0, vernier, ACT_STROBE, fire, lane, False))
                 else:
                     events.append((pin, C0, vernier, ACT_OPEN, fire, None, False))
                     bad = self.offset(pin, tset, C1) <= self.offset(pin, tset, C0)
@@ -1086,7 +1081,8 @@ class Instance:
                 else:
                     status = CAL_RANGE
                     errors.append((ERR_CAL_RANGE, pin, chan, 0, 0))
-            self.at(c + 1, lambda _, p=pin, ch=chan, v=status: self.cal_status[p].__setitem__(ch, v))
+            self.at(c + 1, lambda _, p=pin, ch=chan, v=status:
+                    self.cal_status[p].__setitem__(ch, v))
 
     # ------------------------------------------------------------------
     # APB completion cycles
