@@ -1,0 +1,35 @@
+// ============================================================================
+// tb_tg_reset.sv : reset driver of one instance
+// ============================================================================
+
+`timescale 1fs / 1fs
+
+module tb_tg_reset
+  import tb_tg_pkg::*;
+#(
+  parameter int unsigned INSTANCE = 0
+) (
+  output logic rst_no
+);
+
+  function automatic void init();
+    rst_no = 1'b0;
+  endfunction
+
+  // Overlapping resets merge into one low interval
+  function automatic void drive(longint cycle);
+    bit low;
+    low = cycle < RESET_CYCLES;
+    foreach (reset_q[INSTANCE][i]) begin
+      if (cycle >= reset_q[INSTANCE][i].cycle &&
+          cycle < reset_q[INSTANCE][i].cycle + reset_q[INSTANCE][i].length) begin
+        low = 1'b1;
+      end
+    end
+    if (cycle == 0 || rst_no != !low) begin
+      rst_no = !low;
+      log_line($sformatf("rst %0d %0d %0d", INSTANCE, cycle, rst_no));
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,50 @@
+// ============================================================================
+// tb_tg_source.sv : vector source of one instance
+// ============================================================================
+
+`timescale 1fs / 1fs
+
+module tb_tg_source
+  import tmu_tg_pkg::*;
+  import tb_tg_pkg::*;
+#(
+  parameter int unsigned INSTANCE = 0
+) (
+  output logic       vec_valid_o,
+  output tg_vector_t vec_data_o,
+  input  logic       vec_ready_i
+);
+
+  int next_index;
+  bit taken;
+
+  function automatic void init();
+    next_index  = 0;
+    taken       = 1'b0;
+    vec_valid_o = 1'b0;
+    vec_data_o  = '0;
+  endfunction
+
+  // Early in each cycle
+  function automatic void drive(longint cycle);
+    if (taken) begin
+      vec_valid_o = 1'b0;
+      vec_data_o  = '0;
+      taken       = 1'b0;
+    end
+    if (!vec_valid_o && next_index < vec_q[INSTANCE].size() &&
+        vec_q[INSTANCE][next_index].cycle <= cycle) begin
+      vec_valid_o = 1'b1;
+      vec_data_o  = tg_vector_t'(APB_DATA_W'(vec_q[INSTANCE][next_index].word));
+    end
+  endfunction
+
+  // Late in each cycle; the vector is taken at the next edge
+  function automatic void sample(longint cycle);
+    if (!vec_valid_o || !vec_ready_i) return;
+    log_line($sformatf("take %0d %0d 0x%08x", INSTANCE, cycle, APB_DATA_W'(vec_data_o)));
+    next_index++;
+    taken = 1'b1;
+  endfunction
+
+endmodule
