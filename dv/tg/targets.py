@@ -30,7 +30,7 @@ ACT_OPEN = 1
 
 # Words per line of each log item
 LOG_WORDS = {
-    "apb": 10, "take": 4, "start": 2, "rst": 4, "ret": 8, "ev": 7, "ref": 5,
+    "apb": 9, "take": 4, "start": 2, "rst": 4, "ret": 8, "ev": 7, "ref": 5,
     "res": 5, "fix": 4, "irq": 4, "edge": 5, "end": 2,
 }
 
@@ -157,7 +157,7 @@ def calibrations(items):
                 starts.setdefault(instance, []).append(number(words[1]))
         elif (words[0] == "apb" and words[3] == "W" and number(words[4]) == ADDR_CTRL
               and number(words[5]) & CTRL_START and number(words[6]) & 1
-              and number(words[9]) == 0):
+              and number(words[8]) == 0):
             starts.setdefault(number(words[1]), []).append(number(words[2]))
     spans = []
     opened = {}
