@@ -8,18 +8,18 @@ module tb_tg_apb
   import tmu_tg_pkg::*;
   import tb_tg_pkg::*;
 #(
-  parameter int unsigned INSTANCE = 0
+    parameter int unsigned INSTANCE = 0
 ) (
-  output logic                    psel_o,
-  output logic                    penable_o,
-  output logic                    pwrite_o,
-  output logic [APB_ADDR_W-1:0]   paddr_o,
-  output logic [APB_DATA_W-1:0]   pwdata_o,
-  output logic [APB_DATA_W/8-1:0] pstrb_o,
-  output logic [2:0]              pprot_o,
-  input  logic                    pready_i,
-  input  logic [APB_DATA_W-1:0]   prdata_i,
-  input  logic                    pslverr_i
+    output logic                    psel_o,
+    output logic                    penable_o,
+    output logic                    pwrite_o,
+    output logic [  APB_ADDR_W-1:0] paddr_o,
+    output logic [  APB_DATA_W-1:0] pwdata_o,
+    output logic [APB_DATA_W/8-1:0] pstrb_o,
+    output logic [             2:0] pprot_o,
+    input  logic                    pready_i,
+    input  logic [  APB_DATA_W-1:0] prdata_i,
+    input  logic                    pslverr_i
 );
 
   typedef enum int {
@@ -89,12 +89,20 @@ module tb_tg_apb
   endfunction
 
   // Late in each cycle; the transfer completes at the next edge
-  function automatic void sample(longint cycle);
+  function automatic void sample (longint cycle);
     if (state != APB_ACCESS || !pready_i) return;
     state = APB_DONE;
-    log_line($sformatf("apb %0d %0d %s 0x%04x 0x%08x %0d 0x%08x %0d", INSTANCE, cycle,
-                       current.write ? "W" : "R", paddr_o, pwdata_o, pstrb_o, prdata_i,
-                       pslverr_i));
+    log_line($sformatf(
+             "apb %0d %0d %s 0x%04x 0x%08x %0d 0x%08x %0d",
+             INSTANCE,
+             cycle,
+             current.write ? "W" : "R",
+             paddr_o,
+             pwdata_o,
+             pstrb_o,
+             prdata_i,
+             pslverr_i
+             ));
   endfunction
 
 endmodule

@@ -8,12 +8,12 @@ module tb_tg_macro
   import tmu_tg_pkg::*;
   import tb_tg_pkg::*;
 #(
-  parameter int unsigned INSTANCE = 0
+    parameter int unsigned INSTANCE = 0
 ) (
-  input  tg_event_t  [TG_PINS-1:0][TG_CHANS-1:0] event_i,
-  input  tg_event_t                              ref_event_i,
-  input  fixture_e                               fixture_i,
-  output tg_return_t [TG_PINS-1:0][TG_LANES-1:0] return_o
+    input  tg_event_t  [TG_PINS-1:0][TG_CHANS-1:0] event_i,
+    input  tg_event_t                              ref_event_i,
+    input  fixture_e                               fixture_i,
+    output tg_return_t [TG_PINS-1:0][TG_LANES-1:0] return_o
 );
 
   // A compare waiting for its return cycle
@@ -72,7 +72,7 @@ module tb_tg_macro
 
   // Any comparator change in (open_fs, close_fs]
   function automatic bit glitch_between(int pin, longint open_fs, longint close_fs);
-    longint times[$];
+    longint times    [$];
     int     level;
     int     previous;
     changes_between(driver_q[pin], open_fs, close_fs, times);
@@ -110,7 +110,7 @@ module tb_tg_macro
     opening_q[pin].insert(index, time_fs);
   endfunction
 
-  function automatic void sample(longint cycle);
+  function automatic void sample (longint cycle);
     tg_event_t event_word;
     longint    nominal_fs;
     longint    actual_fs;
@@ -128,8 +128,15 @@ module tb_tg_macro
         if (!event_word.valid) continue;
         nominal_fs = event_time_fs(cycle, int'(event_word.code)) + skew_fs[INSTANCE][pin][chan];
         actual_fs  = nominal_fs + jitter_fs();
-        log_line($sformatf("ev %0d %0d %0d %0d %0d %0d", INSTANCE, cycle, pin, chan,
-                           event_word.code, event_word.action));
+        log_line($sformatf(
+                 "ev %0d %0d %0d %0d %0d %0d",
+                 INSTANCE,
+                 cycle,
+                 pin,
+                 chan,
+                 event_word.code,
+                 event_word.action
+                 ));
         log_line($sformatf("edge %0d %0d %0d %0d", INSTANCE, pin, chan, nominal_fs));
 
         if (chan <= int'(CH_E3)) begin
@@ -149,8 +156,8 @@ module tb_tg_macro
     if (ref_event_i.valid) begin
       nominal_fs = event_time_fs(cycle, int'(ref_event_i.code));
       actual_fs  = nominal_fs + jitter_fs();
-      log_line($sformatf("ref %0d %0d %0d %0d", INSTANCE, cycle, ref_event_i.code,
-                         ref_event_i.action));
+      log_line($sformatf(
+               "ref %0d %0d %0d %0d", INSTANCE, cycle, ref_event_i.code, ref_event_i.action));
       log_line($sformatf("edge %0d -1 0 %0d", INSTANCE, nominal_fs));
       insert_change(reference_q, actual_fs,
                     (ref_event_i.action == ACT_HIGH) ? LEVEL_HIGH : LEVEL_LOW);
@@ -222,9 +229,16 @@ module tb_tg_macro
           return_o[pin][lane] = result;
         end
         if (return_o[pin][lane].valid) begin
-          log_line($sformatf("ret %0d %0d %0d %0d %0d %0d %0d", INSTANCE, cycle, pin, lane,
-                             return_o[pin][lane].high, return_o[pin][lane].low,
-                             return_o[pin][lane].glitch));
+          log_line($sformatf(
+                   "ret %0d %0d %0d %0d %0d %0d %0d",
+                   INSTANCE,
+                   cycle,
+                   pin,
+                   lane,
+                   return_o[pin][lane].high,
+                   return_o[pin][lane].low,
+                   return_o[pin][lane].glitch
+                   ));
         end
       end
     end

@@ -8,19 +8,19 @@ module tb_tg_monitor
   import tmu_tg_pkg::*;
   import tb_tg_pkg::*;
 #(
-  parameter int unsigned INSTANCE = 0
+    parameter int unsigned INSTANCE = 0
 ) (
-  input logic       res_valid_i,
-  input tg_result_t res_data_i,
-  input logic       res_last_i,
-  input fixture_e   fixture_i,
-  input logic       irq_i
+    input logic       res_valid_i,
+    input tg_result_t res_data_i,
+    input logic       res_last_i,
+    input fixture_e   fixture_i,
+    input logic       irq_i
 );
 
   fixture_e fixture_last;
   logic     irq_last;
 
-  function automatic void sample(longint cycle);
+  function automatic void sample (longint cycle);
     if (res_valid_i) begin
       log_line($sformatf("res %0d %0d 0x%08x %0d", INSTANCE, cycle, res_data_i, res_last_i));
     end

@@ -11,16 +11,16 @@ package tb_tg_pkg;
   // --------------------------------------------------------------------------
   // Clock and device plane
   // --------------------------------------------------------------------------
-  localparam longint      PERIOD_FS      = 2_777_778;
-  localparam longint      MACRO_DELAY_FS = 1_000_000;
-  localparam longint      VERNIER_STEPS  = 256;
-  localparam int unsigned INSTANCES      = 2;
-  localparam longint      RESET_CYCLES   = 4;
+  localparam longint PERIOD_FS = 2_777_778;
+  localparam longint MACRO_DELAY_FS = 1_000_000;
+  localparam longint VERNIER_STEPS = 256;
+  localparam int unsigned INSTANCES = 2;
+  localparam longint RESET_CYCLES = 4;
 
   // Pin levels, numbered as in the case file
-  localparam int LEVEL_LOW  = 0;
+  localparam int LEVEL_LOW = 0;
   localparam int LEVEL_HIGH = 1;
-  localparam int LEVEL_MID  = 2;
+  localparam int LEVEL_MID = 2;
 
   // --------------------------------------------------------------------------
   // Case contents
@@ -50,20 +50,20 @@ package tb_tg_pkg;
     int     value;
   } change_t;
 
-  longint     case_cycles;
-  longint     case_seed;
-  longint     case_jitter_fs;
-  longint     skew_fs        [INSTANCES][TG_PINS][TG_CHANS];
-  change_t    device_q       [INSTANCES][TG_PINS][$];
-  reset_cmd_t reset_q        [INSTANCES][$];
-  apb_cmd_t   apb_q          [INSTANCES][$];
-  vec_cmd_t   vec_q          [INSTANCES][$];
-  bit         start_at       [longint];
-  bit         drop_at        [longint];
-  int         spurious_at    [longint];
+  longint case_cycles;
+  longint case_seed;
+  longint case_jitter_fs;
+  longint skew_fs[INSTANCES][TG_PINS][TG_CHANS];
+  change_t device_q[INSTANCES][TG_PINS][$];
+  reset_cmd_t reset_q[INSTANCES][$];
+  apb_cmd_t apb_q[INSTANCES][$];
+  vec_cmd_t vec_q[INSTANCES][$];
+  bit start_at[longint];
+  bit drop_at[longint];
+  int spurious_at[longint];
 
   // Shared reference line, driven by the ref events of every instance
-  change_t    reference_q[$];
+  change_t reference_q[$];
 
   // Key of one return slot: instance, pin, lane and cycle
   function automatic longint return_key(int instance_id, int pin, int lane, longint cycle);
@@ -74,7 +74,7 @@ package tb_tg_pkg;
   // --------------------------------------------------------------------------
   // Log
   // --------------------------------------------------------------------------
-  int log_fd     = 0;
+  int log_fd = 0;
   int fail_count = 0;
 
   function automatic void log_line(string text);
@@ -223,8 +223,10 @@ package tb_tg_pkg;
     for (; index < text.len(); index++) begin
       character = text[index];
       if (character >= "0" && character <= "9") digit = int'(character - "0");
-      else if (base == 16 && character >= "a" && character <= "f") digit = int'(character - "a") + 10;
-      else if (base == 16 && character >= "A" && character <= "F") digit = int'(character - "A") + 10;
+      else if (base == 16 && character >= "a" && character <= "f")
+        digit = int'(character - "a") + 10;
+      else if (base == 16 && character >= "A" && character <= "F")
+        digit = int'(character - "A") + 10;
       else return 1'b0;
       result = result * base + longint'(digit);
     end
@@ -248,7 +250,7 @@ package tb_tg_pkg;
 
   // One case line, already split; returns an error text or ""
   function automatic string parse_line(int line_no);
-    longint     values[8];
+    longint     values   [8];
     apb_cmd_t   transfer;
     vec_cmd_t   vector;
     reset_cmd_t reset;
@@ -267,15 +269,27 @@ package tb_tg_pkg;
 
       "skew": begin
         if (!read_numbers(4, values)) return "expects I P C FS";
-        if (!in_range(values[0], 0, INSTANCES - 1) || !in_range(values[1], 0, TG_PINS - 1) ||
-            !in_range(values[2], 0, TG_CHANS - 1)) return "instance, pin or channel out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || !in_range(
+                values[1], 0, TG_PINS - 1
+            ) || !in_range(
+                values[2], 0, TG_CHANS - 1
+            ))
+          return "instance, pin or channel out of range";
         skew_fs[values[0]][values[1]][values[2]] = values[3];
       end
 
       "device": begin
         if (!read_numbers(4, values)) return "expects I P FS LEVEL";
-        if (!in_range(values[0], 0, INSTANCES - 1) || !in_range(values[1], 0, TG_PINS - 1) ||
-            !in_range(values[3], LEVEL_LOW, LEVEL_MID)) return "instance, pin or level out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || !in_range(
+                values[1], 0, TG_PINS - 1
+            ) || !in_range(
+                values[3], LEVEL_LOW, LEVEL_MID
+            ))
+          return "instance, pin or level out of range";
         last_fs = (device_q[values[0]][values[1]].size() == 0) ? values[2] :
             device_q[values[0]][values[1]][$].time_fs;
         if (values[2] < last_fs) return "device lines of one pin out of time order";
@@ -309,9 +323,16 @@ package tb_tg_pkg;
         end else begin
           return "expects I C W ADDR DATA STRB or I C R ADDR";
         end
-        if (!in_range(values[0], 0, INSTANCES - 1) || values[1] < 0 ||
-            !in_range(values[2], 0, 16'hFFFF) || !in_range(transfer.data, 0, 32'hFFFF_FFFF) ||
-            !in_range(transfer.strb, 0, 15)) return "field out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || values[1] < 0 || !in_range(
+                values[2], 0, 16'hFFFF
+            ) || !in_range(
+                transfer.data, 0, 32'hFFFF_FFFF
+            ) || !in_range(
+                transfer.strb, 0, 15
+            ))
+          return "field out of range";
         transfer.cycle   = values[1];
         transfer.addr    = values[2];
         transfer.line_no = line_no;
@@ -320,8 +341,12 @@ package tb_tg_pkg;
 
       "vec": begin
         if (!read_numbers(3, values)) return "expects I C WORD";
-        if (!in_range(values[0], 0, INSTANCES - 1) || values[1] < 0 ||
-            !in_range(values[2], 0, 32'hFFFF_FFFF)) return "field out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || values[1] < 0 || !in_range(
+                values[2], 0, 32'hFFFF_FFFF
+            ))
+          return "field out of range";
         vector.cycle = values[1];
         vector.word  = values[2];
         vec_q[values[0]].push_back(vector);
@@ -334,16 +359,33 @@ package tb_tg_pkg;
 
       "drop": begin
         if (!read_numbers(4, values)) return "expects I P L C";
-        if (!in_range(values[0], 0, INSTANCES - 1) || !in_range(values[1], 0, TG_PINS - 1) ||
-            !in_range(values[2], 0, TG_LANES - 1) || values[3] < 0) return "field out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || !in_range(
+                values[1], 0, TG_PINS - 1
+            ) || !in_range(
+                values[2], 0, TG_LANES - 1
+            ) || values[3] < 0)
+          return "field out of range";
         drop_at[return_key(int'(values[0]), int'(values[1]), int'(values[2]), values[3])] = 1'b1;
       end
 
       "spurious": begin
         if (!read_numbers(7, values)) return "expects I P L C H LO G";
-        if (!in_range(values[0], 0, INSTANCES - 1) || !in_range(values[1], 0, TG_PINS - 1) ||
-            !in_range(values[2], 0, TG_LANES - 1) || values[3] < 0 || !in_range(values[4], 0, 1) ||
-            !in_range(values[5], 0, 1) || !in_range(values[6], 0, 1)) return "field out of range";
+        if (!in_range(
+                values[0], 0, INSTANCES - 1
+            ) || !in_range(
+                values[1], 0, TG_PINS - 1
+            ) || !in_range(
+                values[2], 0, TG_LANES - 1
+            ) || values[3] < 0 || !in_range(
+                values[4], 0, 1
+            ) || !in_range(
+                values[5], 0, 1
+            ) || !in_range(
+                values[6], 0, 1
+            ))
+          return "field out of range";
         spurious_at[return_key(int'(values[0]), int'(values[1]), int'(values[2]), values[3])] =
             int'(values[4] * 4 + values[5] * 2 + values[6]);
       end
@@ -364,13 +406,15 @@ package tb_tg_pkg;
     case_seed      = 1;
     case_jitter_fs = 0;
     cycles_given   = 1'b0;
-    fd = $fopen(path, "r");
+    fd             = $fopen(path, "r");
     if (fd == 0) begin
       log_fail({"cannot open case ", path});
       return 1'b0;
     end
     line_no = 0;
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       line_no++;
       split_words(text);
       if (words.size() == 0) continue;

@@ -7,9 +7,9 @@
 module tb_tg_reset
   import tb_tg_pkg::*;
 #(
-  parameter int unsigned INSTANCE = 0
+    parameter int unsigned INSTANCE = 0
 ) (
-  output logic rst_no
+    output logic rst_no
 );
 
   function automatic void init();

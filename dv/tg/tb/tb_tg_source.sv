@@ -8,11 +8,11 @@ module tb_tg_source
   import tmu_tg_pkg::*;
   import tb_tg_pkg::*;
 #(
-  parameter int unsigned INSTANCE = 0
+    parameter int unsigned INSTANCE = 0
 ) (
-  output logic       vec_valid_o,
-  output tg_vector_t vec_data_o,
-  input  logic       vec_ready_i
+    output logic       vec_valid_o,
+    output tg_vector_t vec_data_o,
+    input  logic       vec_ready_i
 );
 
   int next_index;
@@ -40,7 +40,7 @@ module tb_tg_source
   endfunction
 
   // Late in each cycle; the vector is taken at the next edge
-  function automatic void sample(longint cycle);
+  function automatic void sample (longint cycle);
     if (!vec_valid_o || !vec_ready_i) return;
     log_line($sformatf("take %0d %0d 0x%08x", INSTANCE, cycle, APB_DATA_W'(vec_data_o)));
     next_index++;

@@ -11,9 +11,9 @@ module tb_tg_top;
 
   // Edge 0 is the first rising edge. Inputs change early in a cycle and
   // outputs are read late in it, so both sides see settled values.
-  localparam longint EDGE0_FS     = PERIOD_FS / 2;
-  localparam longint HIGH_FS      = PERIOD_FS / 2;
-  localparam longint DRIVE_AT_FS  = PERIOD_FS / 8;
+  localparam longint EDGE0_FS = PERIOD_FS / 2;
+  localparam longint HIGH_FS = PERIOD_FS / 2;
+  localparam longint DRIVE_AT_FS = PERIOD_FS / 8;
   localparam longint SAMPLE_AT_FS = PERIOD_FS * 7 / 8;
 
   logic clk;
@@ -23,102 +23,98 @@ module tb_tg_top;
   // Instances
   // --------------------------------------------------------------------------
   for (genvar id = 0; id < INSTANCES; id++) begin : g_instance
-    logic                                       rst_n;
-    logic                                       psel;
-    logic                                       penable;
-    logic                                       pwrite;
-    logic       [APB_ADDR_W-1:0]                paddr;
-    logic       [APB_DATA_W-1:0]                pwdata;
-    logic       [APB_DATA_W/8-1:0]              pstrb;
-    logic       [2:0]                           pprot;
-    logic                                       pready;
-    logic       [APB_DATA_W-1:0]                prdata;
-    logic                                       pslverr;
-    logic                                       vec_valid;
-    logic                                       vec_ready;
-    tg_vector_t                                 vec_data;
-    logic                                       res_valid;
-    tg_result_t                                 res_data;
-    logic                                       res_last;
-    tg_event_t  [TG_PINS-1:0][TG_CHANS-1:0]     events;
-    tg_event_t                                  ref_event;
-    tg_return_t [TG_PINS-1:0][TG_LANES-1:0]     returns;
-    fixture_e                                   fixture;
-    logic                                       irq;
+    logic                                        rst_n;
+    logic                                        psel;
+    logic                                        penable;
+    logic                                        pwrite;
+    logic       [  APB_ADDR_W-1:0]               paddr;
+    logic       [  APB_DATA_W-1:0]               pwdata;
+    logic       [APB_DATA_W/8-1:0]               pstrb;
+    logic       [             2:0]               pprot;
+    logic                                        pready;
+    logic       [  APB_DATA_W-1:0]               prdata;
+    logic                                        pslverr;
+    logic                                        vec_valid;
+    logic                                        vec_ready;
+    tg_vector_t                                  vec_data;
+    logic                                        res_valid;
+    tg_result_t                                  res_data;
+    logic                                        res_last;
+    tg_event_t  [     TG_PINS-1:0][TG_CHANS-1:0] events;
+    tg_event_t                                   ref_event;
+    tg_return_t [     TG_PINS-1:0][TG_LANES-1:0] returns;
+    fixture_e                                    fixture;
+    logic                                        irq;
 
     tmu_tg_top u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .psel_i      (psel),
-      .penable_i   (penable),
-      .pwrite_i    (pwrite),
-      .paddr_i     (paddr),
-      .pwdata_i    (pwdata),
-      .pstrb_i     (pstrb),
-      .pprot_i     (pprot),
-      .pready_o    (pready),
-      .prdata_o    (prdata),
-      .pslverr_o   (pslverr),
-      .vec_valid_i (vec_valid),
-      .vec_ready_o (vec_ready),
-      .vec_data_i  (vec_data),
-      .start_i     (start),
-      .res_valid_o (res_valid),
-      .res_data_o  (res_data),
-      .res_last_o  (res_last),
-      .event_o     (events),
-      .ref_event_o (ref_event),
-      .return_i    (returns),
-      .fixture_o   (fixture),
-      .irq_o       (irq)
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .psel_i     (psel),
+        .penable_i  (penable),
+        .pwrite_i   (pwrite),
+        .paddr_i    (paddr),
+        .pwdata_i   (pwdata),
+        .pstrb_i    (pstrb),
+        .pprot_i    (pprot),
+        .pready_o   (pready),
+        .prdata_o   (prdata),
+        .pslverr_o  (pslverr),
+        .vec_valid_i(vec_valid),
+        .vec_ready_o(vec_ready),
+        .vec_data_i (vec_data),
+        .start_i    (start),
+        .res_valid_o(res_valid),
+        .res_data_o (res_data),
+        .res_last_o (res_last),
+        .event_o    (events),
+        .ref_event_o(ref_event),
+        .return_i   (returns),
+        .fixture_o  (fixture),
+        .irq_o      (irq)
     );
 
-    tb_tg_reset #(
-      .INSTANCE (id)
-    ) u_reset (
-      .rst_no (rst_n)
-    );
+    tb_tg_reset #(.INSTANCE(id)) u_reset (.rst_no(rst_n));
 
     tb_tg_apb #(
-      .INSTANCE (id)
+        .INSTANCE(id)
     ) u_apb (
-      .psel_o    (psel),
-      .penable_o (penable),
-      .pwrite_o  (pwrite),
-      .paddr_o   (paddr),
-      .pwdata_o  (pwdata),
-      .pstrb_o   (pstrb),
-      .pprot_o   (pprot),
-      .pready_i  (pready),
-      .prdata_i  (prdata),
-      .pslverr_i (pslverr)
+        .psel_o   (psel),
+        .penable_o(penable),
+        .pwrite_o (pwrite),
+        .paddr_o  (paddr),
+        .pwdata_o (pwdata),
+        .pstrb_o  (pstrb),
+        .pprot_o  (pprot),
+        .pready_i (pready),
+        .prdata_i (prdata),
+        .pslverr_i(pslverr)
     );
 
     tb_tg_source #(
-      .INSTANCE (id)
+        .INSTANCE(id)
     ) u_source (
-      .vec_valid_o (vec_valid),
-      .vec_data_o  (vec_data),
-      .vec_ready_i (vec_ready)
+        .vec_valid_o(vec_valid),
+        .vec_data_o (vec_data),
+        .vec_ready_i(vec_ready)
     );
 
     tb_tg_macro #(
-      .INSTANCE (id)
+        .INSTANCE(id)
     ) u_macro (
-      .event_i     (events),
-      .ref_event_i (ref_event),
-      .fixture_i   (fixture),
-      .return_o    (returns)
+        .event_i    (events),
+        .ref_event_i(ref_event),
+        .fixture_i  (fixture),
+        .return_o   (returns)
     );
 
     tb_tg_monitor #(
-      .INSTANCE (id)
+        .INSTANCE(id)
     ) u_monitor (
-      .res_valid_i (res_valid),
-      .res_data_i  (res_data),
-      .res_last_i  (res_last),
-      .fixture_i   (fixture),
-      .irq_i       (irq)
+        .res_valid_i(res_valid),
+        .res_data_i (res_data),
+        .res_last_i (res_last),
+        .fixture_i  (fixture),
+        .irq_i      (irq)
     );
   end
 
@@ -178,12 +174,18 @@ module tb_tg_top;
   // hang is reported here instead of by a wall-clock time-out.
   function automatic void watchdog(longint cycle);
     if (g_instance[0].u_apb.pending()) begin
-      log_fail($sformatf("watchdog: apb of instance 0 from case line %0d not done by cycle %0d",
-                         g_instance[0].u_apb.pending_line(), cycle));
+      log_fail($sformatf(
+               "watchdog: apb of instance 0 from case line %0d not done by cycle %0d",
+               g_instance[0].u_apb.pending_line(),
+               cycle
+               ));
     end
     if (g_instance[1].u_apb.pending()) begin
-      log_fail($sformatf("watchdog: apb of instance 1 from case line %0d not done by cycle %0d",
-                         g_instance[1].u_apb.pending_line(), cycle));
+      log_fail($sformatf(
+               "watchdog: apb of instance 1 from case line %0d not done by cycle %0d",
+               g_instance[1].u_apb.pending_line(),
+               cycle
+               ));
     end
   endfunction
 
@@ -199,8 +201,8 @@ module tb_tg_top;
   // Run
   // --------------------------------------------------------------------------
   initial begin
-    string case_path;
-    string log_path;
+    string  case_path;
+    string  log_path;
     longint cycle;
 
     start = 1'b0;
