@@ -1041,6 +1041,17 @@ def case_registers():
     return case
 
 
+def case_registers_reserved():
+    case = Case("tg_registers_reserved", ["Writes with reserved bits set above a range-checked field: CAL_PERIOD "
+                                          "0x10C, CAL_SAMPLES 0x9, DESKEW 0x300 and 0x0000_0400."])
+    for addr, data in ((CAL_PERIOD, 0x10C), (CAL_PERIOD, 0xFFFF_FF20), (CAL_SAMPLES, 0x9), (CAL_SAMPLES, 0xF8),
+                       (deskew_addr(4, E2), 0x300), (deskew_addr(4, E2), 0x0000_0400),
+                       (deskew_addr(4, E2), 0xFFFF_FC80), (CAL_NOM_CMP, 0x7F00_0500), (IRQ_EN, 0xFFFF_FF00)):
+        case.write(0, addr, data)
+        case.read(0, addr)
+    return case
+
+
 def case_irq():
     case = Case("tg_irq", ["Interrupt from DONE and from an abort, enables, write-one-to-clear and partial clears."])
     compare_program(case, 0)
@@ -1627,6 +1638,7 @@ CASES = [
     case_table_busy,
     case_reset_midrun,
     case_registers,
+    case_registers_reserved,
     case_irq,
     case_start_both,
     case_two_instances,
