@@ -83,6 +83,7 @@ ACT_STROBE, ACT_OPEN, ACT_CLOSE = 0, 1, 2
 CAL_PHASES   = 6
 CAL_STEPS    = 11
 CAL_GAP      = 2
+CAL_HALF_WIN = 512
 
 
 def period_reg(value):
@@ -1426,7 +1427,63 @@ def random_skews(case, inst, rng, spread=1_500_000):
             case.skew(inst, pin, chan, int(rng.integers(-spread, spread + 1)))
 
 
-def calibration(case, insts, ref_inst=0, samples=2, period=12, nom_compare=0x0540, nom_drive=0x0680):
+def binary_search(sees, nominal):
+    low, high = nominal - CAL_HALF_WIN, nominal + CAL_HALF_WIN
+    if sees(low):
+        return None
+    for _ in range(CAL_STEPS - 1):
+        middle = (low + high) // 2
+        if sees(middle):
+            high = middle
+        else:
+            low = middle
+    return None if high == nominal + CAL_HALF_WIN else high
+
+
+def expected_search(case, inst, period, nom_compare, nom_drive, reference):
+    """Outcome of every search without jitter, from the macro rules, to check a case's intent."""
+    span = period * STEP
+    status = {}
+    deskew = {}
+
+    def skew_steps(pin, chan):
+        return Fraction(case.skews.get((inst, pin, chan), 0)) / step_fs(1)
+
+    for pin in range(PINS):
+        for chan in (C0, C1):
+            def sees(b, pin=pin, chan=chan):
+                if not reference:
+                    return False
+                return (b + skew_steps(pin, chan) - nom_compare) % span < span // 2
+            found = binary_search(sees, nom_compare)
+            if found is None:
+                status[(pin, chan)] = "not found"
+            elif not -256 <= found - nom_compare <= 255:
+                status[(pin, chan)] = "range"
+            else:
+                status[(pin, chan)] = "written"
+                deskew[(pin, chan)] = found - nom_compare
+        for chan in (E0, E1, E2, E3):
+            if status[(pin, C0)] != "written":
+                status[(pin, chan)] = "not run"
+                continue
+
+            def sees(b, pin=pin, chan=chan):
+                strobe = b + deskew[(pin, C0)] + skew_steps(pin, C0)
+                return strobe >= nom_drive + skew_steps(pin, chan)
+            found = binary_search(sees, nom_drive)
+            if found is None:
+                status[(pin, chan)] = "not found"
+            elif not -256 <= nom_drive - found <= 255:
+                status[(pin, chan)] = "range"
+            else:
+                status[(pin, chan)] = "written"
+    return status
+
+
+def calibration(case, insts, ref_inst=0, samples=2, period=12, nom_compare=0x0540, nom_drive=0x0680,
+                expect=None):
+    """Calibrate the listed instances together; expect lists the searches meant not to be written."""
     for inst in insts:
         case.cal_setup(inst, period, samples, nom_compare, nom_drive, ref=inst == ref_inst)
     start = start_together(case, insts, gap=8)
@@ -1435,6 +1492,13 @@ def calibration(case, insts, ref_inst=0, samples=2, period=12, nom_compare=0x054
     for inst in insts:
         case.cal_readback(inst, at=end + 10)
         case.driver[inst] = [False] * PINS
+        if expect is not None:
+            outcome = expected_search(case, inst, period, nom_compare, nom_drive, ref_inst is not None)
+            wanted = {(pin, chan): "written" for pin in range(PINS) for chan in range(CHANS)}
+            wanted.update(expect.get(inst, {}))
+            if outcome != wanted:
+                differ = {key: outcome[key] for key in outcome if outcome[key] != wanted[key]}
+                raise ValueError(f"{case.name}: searches of instance {inst} do not end as meant: {differ}")
     case.touch(end + 10)
     return start, end
 
@@ -1444,7 +1508,7 @@ def case_cal_found():
                                  "samples, CAL_PERIOD 12."], seed=11, jitter=2000)
     random_skews(case, 0, seeded_rng("tg_cal_found"))
     case.write(0, IRQ_EN, 0xE0)
-    calibration(case, [0], nom_compare=0x0540, nom_drive=0x0680)
+    calibration(case, [0], nom_compare=0x0540, nom_drive=0x0680, expect={})
     return case
 
 
@@ -1456,14 +1520,20 @@ def case_cal_not_found():
     case.skew(0, 1, C1, -6_000_000)
     case.skew(0, 2, E2, 6_000_000)
     case.skew(0, 3, E0, -6_000_000)
-    calibration(case, [0], samples=0, nom_compare=0x0600, nom_drive=0x0600)
+    calibration(case, [0], samples=0, nom_compare=0x0600, nom_drive=0x0600,
+                expect={0: {(0, C1): "not found", (1, C1): "not found", (2, E2): "not found",
+                            (3, E0): "not found"}})
     return case
 
 
 def case_cal_no_reference():
     case = Case("tg_cal_no_reference", ["Calibration with REF_ENABLE clear: every compare search not found, drive "
                                         "searches not run."], seed=13)
-    calibration(case, [0], ref_inst=None, samples=0, nom_compare=0x0200, nom_drive=0x0400)
+    expect = {}
+    for pin in range(PINS):
+        expect.update({(pin, C0): "not found", (pin, C1): "not found"})
+        expect.update({(pin, chan): "not run" for chan in (E0, E1, E2, E3)})
+    calibration(case, [0], ref_inst=None, samples=0, nom_compare=0x0200, nom_drive=0x0400, expect={0: expect})
     return case
 
 
@@ -1474,7 +1544,7 @@ def case_cal_range():
     case.skew(0, 2, C1, -3_300_000)
     case.skew(0, 4, E1, 3_300_000)
     case.skew(0, 6, E3, -3_300_000)
-    calibration(case, [0], samples=0)
+    calibration(case, [0], samples=0, expect={0: {(2, C1): "range", (4, E1): "range", (6, E3): "range"}})
     return case
 
 
@@ -1484,7 +1554,9 @@ def case_cal_c0_fail():
     random_skews(case, 0, seeded_rng("tg_cal_c0_fail"))
     case.skew(0, 3, C0, 6_000_000)
     case.skew(0, 5, C0, -3_300_000)
-    calibration(case, [0], samples=0)
+    expect = {(3, C0): "not found", (5, C0): "range"}
+    expect.update({(pin, chan): "not run" for pin in (3, 5) for chan in (E0, E1, E2, E3)})
+    calibration(case, [0], samples=0, expect={0: expect})
     return case
 
 
@@ -1497,7 +1569,7 @@ def case_cal_jitter_edge():
             count = int(rng.integers(-130, 131))
             side = 300 if (pin + chan) % 2 else -300
             case.skew(0, pin, chan, int(round(step_fs(count))) + side)
-    calibration(case, [0])
+    calibration(case, [0], expect={})
     return case
 
 
@@ -1507,7 +1579,7 @@ def case_cal_two_instances():
     rng = seeded_rng("tg_cal_two_instances")
     random_skews(case, 0, rng)
     random_skews(case, 1, rng)
-    calibration(case, [0, 1], samples=1, nom_compare=0x0480, nom_drive=0x05C0)
+    calibration(case, [0, 1], samples=1, nom_compare=0x0480, nom_drive=0x05C0, expect={})
     return case
 
 
@@ -1537,7 +1609,7 @@ def case_cal_run():
     case = Case("tg_cal_run", ["A run right after calibration, using the new deskews."], seed=19, jitter=2000)
     random_skews(case, 0, seeded_rng("tg_cal_run"))
     case.program_set(0, 0, uniform_set(period_reg(4), [steps(Fraction(1, 2))] * 4 + [steps(2), steps(3)], SBC))
-    _, end = calibration(case, [0])
+    _, end = calibration(case, [0], expect={})
     case.busy[0] = max(case.busy[0], end + 20)
     roles = ["drive"] * 4 + ["compare"] * 4
     rng = seeded_rng("tg_cal_run_vectors")
@@ -1561,7 +1633,7 @@ def case_cal_target(index):
     middle = steps(Fraction(1, 2))
     case.program_set(0, 0, uniform_set(ONE, [middle] * 5 + [middle + 40], SBC))
     case.program_set(0, 1, uniform_set(ONE, [middle] * 4 + [0, middle], SBC, window=True))
-    _, end = calibration(case, [0])
+    _, end = calibration(case, [0], expect={})
     case.busy[0] = max(case.busy[0], end + 20)
     vectors = []
     for repeat in range(4):
