@@ -1274,12 +1274,16 @@ def case_review_8():
 # ============================================================================
 # Timing and macro errors
 # ============================================================================
-def error_run(case, vectors, legal=False):
+def error_run(case, vectors, expect=None):
+    """Run meant to end in a timing error of kind expect, or in none when expect is None."""
     case.arm(0, vectors)
     start = start_together(case, [0])
     tracker = Tracker(case.tables[0], start, case.driver[0])
     for tset, codes, end in vectors:
         tracker.add(tset, codes, end, legal=False)
+    found = [v["problems"] for v in tracker.vectors if v["problems"]]
+    if (found[0] if found else None) != expect:
+        raise ValueError(f"{case.name}: first timing problem {found[0] if found else None}, meant {expect}")
     case.readback(0, at=start + 200)
     for pin in range(PINS):
         case.read(0, timing_addr(pin, 0, 6))
@@ -1295,7 +1299,7 @@ def case_err_order():
                 (1, [KEEP, D0, KEEP, KEEP, KEEP, KEEP, KEEP, KEEP], False)]
     vectors += [(0, all_pins(D0), index == 9) for index in range(10)]
     constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID})
-    error_run(case, vectors)
+    error_run(case, vectors, [("order", 1, E1)])
     return case
 
 
@@ -1304,7 +1308,7 @@ def case_err_full():
     case.program_set(0, 0, uniform_set(ONE, [0, steps(10), 50, 10, 80, 200], NRZ))
     vectors = [(0, [KEEP, KEEP, KEEP, D1 if index % 2 else D0, KEEP, KEEP, KEEP, KEEP], index == 19)
                for index in range(20)]
-    error_run(case, vectors)
+    error_run(case, vectors, [("full", 3, E1)])
     return case
 
 
@@ -1315,15 +1319,16 @@ def case_err_window():
     bad = uniform_set(ONE, [0, 20, 40, 10, 60, 200], NRZ, window=True)
     bad.pins[5].offsets[C1] = bad.pins[5].offsets[C0]
     bad.pins[6].offsets[C0], bad.pins[6].offsets[C1] = 150, 100
+    good.pins[6].offsets[C0], good.pins[6].offsets[C1] = 20, 120
     case.program_set(0, 0, good)
     case.program_set(0, 1, bad)
-    case.set_deskew(0, 6, C0, -100)
-    case.set_deskew(0, 6, C1, 100)
+    case.set_deskew(0, 6, C0, -60)
+    case.set_deskew(0, 6, C1, 60)
     vectors = [(0, [D0, D1, CH, CL, CM, CH, CL, KEEP], False) for _ in range(8)]
     vectors += [(1, [D0, D1, CH, CL, CM, MASK, CL, KEEP], False), (1, [D0, D1, CH, CL, CM, CH, CL, KEEP], False)]
     vectors += [(0, all_pins(CH), index == 9) for index in range(10)]
     constant_devices(case, 0, {pin: (LOW, HIGH, MID)[pin % 3] for pin in range(PINS)})
-    error_run(case, vectors)
+    error_run(case, vectors, ["window"])
     return case
 
 
@@ -1336,7 +1341,7 @@ def case_err_rob():
     vectors += [(0, [KEEP, D1 if index % 2 else D0, KEEP, MASK, KEEP, KEEP, KEEP, KEEP], index == 59)
                 for index in range(60)]
     constant_devices(case, 0, {0: HIGH})
-    error_run(case, vectors)
+    error_run(case, vectors, ["rob"])
     return case
 
 
