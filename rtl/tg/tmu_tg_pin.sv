@@ -717,8 +717,10 @@ module tmu_tg_pin
   `TMU_ASSERT(a_ram_one_user, run_read |-> table_state_q == TABLE_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_table_in_idle, table_take |-> state_i == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_deskew_one_source, !(reg_deskew_wr_i.valid && cal_deskew_wr_i.valid), clk_i, rst_ni)
-  `TMU_ASSERT(a_deskew_chan, reg_deskew_wr_i.valid || cal_deskew_wr_i.valid
-              |-> (reg_deskew_wr_i.chan | cal_deskew_wr_i.chan) < CHAN_W'(TG_CHANS), clk_i, rst_ni)
+  `TMU_ASSERT(a_deskew_chan_reg, reg_deskew_wr_i.valid |-> reg_deskew_wr_i.chan < CHAN_W'(TG_CHANS),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_deskew_chan_cal, cal_deskew_wr_i.valid |-> cal_deskew_wr_i.chan < CHAN_W'(TG_CHANS),
+              clk_i, rst_ni)
   `TMU_ASSERT(a_off_alone, drivers_off_q |-> !queue_event[CH_E3].valid, clk_i, rst_ni)
   `TMU_ASSERT(a_abort_off_only, abort_i |=> !other_event && !queue_event[CH_E3].valid, clk_i, rst_ni)
   `TMU_ASSERT(a_abort_quiet, abort_i |-> ##2 !any_event, clk_i, rst_ni)
