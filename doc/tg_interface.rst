@@ -811,8 +811,8 @@ calibration errors. Every error sets its IRQ_FLAGS bit.
 ----------
 
 Let e be the cycle in which the error is detected or the ABORT access phase
-completes, and a = e + 1 the abort cycle. No error is detected from cycle a
-on. The run or calibration ends as follows:
+completes, and a = e + 1 the abort cycle. No error is detected and no vector
+is issued from cycle a on. The run or calibration ends as follows:
 
 - Events with a fire cycle up to a appear. In cycle a + 1 every pin's E3
   carries a driver-off event with code 0, and no other event follows.
@@ -962,8 +962,13 @@ Requests that meet on one resource resolve as listed in the following table.
        is set, and the run ends once
    * - error in the cycle of an ABORT access phase
      - the error with the lower code is recorded
-   * - error after the last result has left
+   * - error after the last result has left, before the last cycle of the
+       run
      - recorded, drivers turned off and drained, no further result
+   * - error detected in the last cycle of a run or calibration (the cycle
+       before IDLE)
+     - recorded in ERR_INFO and IRQ_FLAGS, no abort, the block stays IDLE
+       and the drivers keep their state
    * - START write and ``start_i`` in one cycle
      - one start
    * - ABORT in ARMED or CAL_ARMED in the cycle of ``start_i``
