@@ -361,7 +361,8 @@ differences inside the macro, so the two lanes keep no order between them.
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
 read as zero and ignore writes. ``pstrb_i`` selects the byte lanes written,
 and range checks apply to the value after the merge. A write with no strobe
-changes nothing and completes without error. PPROT is not checked. Register
+to a mapped, aligned address changes nothing and completes without error,
+whatever the register and the state. PPROT is not checked. Register
 accesses complete without wait states. Accesses to the timing memories
 complete with wait states, because they read the pin's RAM word before they
 write it back. A write takes effect in the cycle after its access phase. A
@@ -370,9 +371,9 @@ read returns the value in the cycle of its access phase.
 An access completes with PSLVERR and changes nothing in the following cases:
 
 - an address that is not mapped, or ``paddr_i[1:0]`` not zero
-- a write to a read-only register
-- a write to PERIOD, DESKEW or TIMING, or a read of TIMING, while the block is
-  not IDLE
+- a write with a strobe to a read-only register
+- a write with a strobe to PERIOD, DESKEW or TIMING, or a read of TIMING,
+  while the block is not IDLE
 - a PERIOD value below 0x0001_0000 (P < T)
 - a DESKEW value outside -256 to 255 (bits 9:8 not equal)
 - a CAL_PERIOD value outside 12 to 255, or a CAL_SAMPLES value above 4
@@ -674,8 +675,8 @@ fire cycle. An event offered in entry cycle e is checked in the following
 order, and the first check that fails gives a timing error with its cause:
 
 1. past: its fire cycle is not later than e
-2. order: its fire cycle is not later than the fire cycle of the last event
-   taken by the channel's queue in this run
+2. order: the last event taken by the channel's queue in this run is still
+   pending and its fire cycle is not earlier than the offered one
 3. full: 4 events of the channel would still be pending in cycle e + 1
 
 An event that fails a check is not taken. Every other event offered in that
