@@ -153,7 +153,8 @@ class EventQueue:
         """Cause of the first failing check for an event offered in cycle entry, else None."""
         if cycle_diff(fire, entry) <= 0:
             return CAUSE_PAST
-        if self.last is not None and cycle_diff(fire, self.last) <= 0:
+        if self.last is not None and cycle_diff(self.last, entry) > 0 \
+                and cycle_diff(fire, self.last) <= 0:
             return CAUSE_ORDER
         if sum(1 for pending in self.pending if pending > entry) >= QUEUE_DEPTH:
             return CAUSE_FULL
@@ -531,8 +532,8 @@ class Instance:
                 if self.source_next < len(self.source):
                     self.source_from = max(self.source[self.source_next][0], c + 1)
 
-        # errors and ends
-        self.detect(c, errors)
+        # errors and ends, an error in the last cycle of a run does not abort it
+        self.detect(c, errors, may_abort=not (self.abort is None and self.ending(c)))
         if self.abort is None:
             self.check_end(c)
         self.irq = irq_next
@@ -540,7 +541,7 @@ class Instance:
     # ------------------------------------------------------------------
     # Errors and abort
     # ------------------------------------------------------------------
-    def detect(self, c, errors):
+    def detect(self, c, errors, may_abort=True):
         if not errors:
             return
         errors = [(code, pin, chan, cause, self.vector_count if vector is None else vector)
@@ -550,7 +551,7 @@ class Instance:
         if not self.record_claimed:
             self.record_claimed = True
             self.record_at[c + 2] = min(errors)
-        if any(error[0] <= ERR_ABORT for error in errors) and self.abort is None:
+        if any(error[0] <= ERR_ABORT for error in errors) and self.abort is None and may_abort:
             self.begin_abort(c + 1)
 
     def begin_abort(self, a):
@@ -578,6 +579,13 @@ class Instance:
         self.cal = None
         self.due.clear()
         self.entries.clear()
+
+    def ending(self, c):
+        """True when c is the last cycle of a run or calibration."""
+        run, cal = self.run_state, self.cal
+        return (run is not None and self.state == RUNNING and run.end_result is not None
+                and c >= self.max_fire) or (cal is not None and self.state == CALIBRATING
+                                            and c == cal.end_cycle)
 
     def check_end(self, c):
         run = self.run_state
@@ -686,10 +694,10 @@ class Instance:
         # writes: PRDATA carries no value
         expect.err = 0
         mask = strobe_mask(item.strb)
-        if mask == 0:
-            return 0
         if target is None:
             expect.err = 1
+            return 0
+        if mask == 0:
             return 0
         kind, index = target
         data = item.wdata
