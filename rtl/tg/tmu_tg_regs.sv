@@ -470,13 +470,17 @@ module tmu_tg_regs
     period_wr_o.value = period_merged;
   end
 
+  // Channel and value are zero without a write, as the pin slice merges this
+  // port with the calibration writes
   always_comb begin
+    deskew_wr_o = '0;
     for (int pin = 0; pin < TG_PINS; pin++) begin
-      deskew_valid[pin]      = write_sel[SEL_DESKEW] && strobed_write &&
-                               (deskew_pin == PIN_W'(pin));
-      deskew_wr_o[pin].valid = deskew_valid[pin];
-      deskew_wr_o[pin].chan  = deskew_chan;
-      deskew_wr_o[pin].value = deskew_merged[DESKEW_W-1:0];
+      deskew_valid[pin] = write_sel[SEL_DESKEW] && strobed_write && (deskew_pin == PIN_W'(pin));
+      if (deskew_valid[pin]) begin
+        deskew_wr_o[pin].valid = 1'b1;
+        deskew_wr_o[pin].chan  = deskew_chan;
+        deskew_wr_o[pin].value = deskew_merged[DESKEW_W-1:0];
+      end
     end
   end
 
