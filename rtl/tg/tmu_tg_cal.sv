@@ -432,15 +432,22 @@ module tmu_tg_cal
       end
     end
 
-    assign c0_written[pin]        = (status_q[CH_C0] == CAL_WRITTEN);
-    assign sample_valid[pin]      = sample_i[pin].valid;
-    assign cal_status_o[pin]      = status_clear ? {TG_CHANS{CAL_NOT_RUN}} : status_q;
-    assign cal_err_o[pin]         = error_q;
-    assign cal_time_o[pin]        = time_q;
-    assign cal_active_o[pin]      = is_compare_phase(phase_q) || c0_written[pin];
-    assign deskew_wr_o[pin].valid = outcome_valid && (outcome == CAL_WRITTEN);
-    assign deskew_wr_o[pin].chan  = CHAN_W'(decide_phase_q);
-    assign deskew_wr_o[pin].value = deskew_wide[DESKEW_W-1:0];
+    assign c0_written[pin]   = (status_q[CH_C0] == CAL_WRITTEN);
+    assign sample_valid[pin] = sample_i[pin].valid;
+    assign cal_status_o[pin] = status_clear ? {TG_CHANS{CAL_NOT_RUN}} : status_q;
+    assign cal_err_o[pin]    = error_q;
+    assign cal_time_o[pin]   = time_q;
+    assign cal_active_o[pin] = is_compare_phase(phase_q) || c0_written[pin];
+
+    // Fields are zero without a write, so the slice can merge both sources
+    always_comb begin
+      deskew_wr_o[pin] = '0;
+      if (outcome_valid && (outcome == CAL_WRITTEN)) begin
+        deskew_wr_o[pin].valid = 1'b1;
+        deskew_wr_o[pin].chan  = CHAN_W'(decide_phase_q);
+        deskew_wr_o[pin].value = deskew_wide[DESKEW_W-1:0];
+      end
+    end
 
 `ifndef SYNTHESIS
     logic [TG_CHANS-1:0] written_q;
