@@ -482,11 +482,14 @@ module tmu_tg_cal
   // Rise and fall of a vector enter one queue in consecutive cycles, the rise
   // at i + 3 like the pin events and the fall at i + 4. The fall lies half a
   // calibration period after the rise, so the order check always holds.
-  localparam int unsigned REF_STAGES = 4;
+  localparam int unsigned REF_RISE_STAGE = ENTRY_LAT - 1;
+  localparam int unsigned REF_FALL_STAGE = ENTRY_LAT;
+  localparam int unsigned REF_STAGES = ENTRY_LAT + 1;
 
   logic [REF_STAGES-1:0] ref_valid_q;
   logic [      T0_W-1:0] ref_t0_q;
   logic [      T0_W-1:0] issue_t0;
+  logic [      T0_W-1:0] ref_rise_sum;
   logic [    TIME_W-1:0] ref_rise_q;
   logic [    TIME_W-1:0] ref_rise_entry_q;
   logic [    TIME_W-1:0] ref_fall_entry_q;
@@ -504,7 +507,8 @@ module tmu_tg_cal
   assign ref_take = cal_issue && ref_enable_q && is_compare_phase(phase_q) && !abort_i;
   assign ref_flush = abort_i || cal_start_i;
   assign issue_t0 = {issue_i.t0_cycle, issue_i.t0_frac};
-  assign ref_half_period = TIME_W'({period_q, 7'b0});
+  assign ref_half_period = TIME_W'(period_q) << (STEP_W - 1);
+  assign ref_rise_sum = ref_t0_q + (T0_W'(nom_compare_q) << (FRAC_W - STEP_W)) + ROUND_HALF;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,17 +527,16 @@ module tmu_tg_cal
       ref_rise_entry_q <= '0;
       ref_fall_entry_q <= '0;
     end else begin
-      ref_t0_q <= issue_t0;
-      ref_rise_q       <= TIME_W'((ref_t0_q + T0_W'({nom_compare_q, 8'b0}) + ROUND_HALF)
-                                  >> (FRAC_W - STEP_W));
+      ref_t0_q         <= issue_t0;
+      ref_rise_q       <= TIME_W'(ref_rise_sum >> (FRAC_W - STEP_W));
       ref_rise_entry_q <= ref_rise_q;
       ref_fall_entry_q <= ref_rise_entry_q + ref_half_period;
     end
   end
 
-  assign ref_offer_valid  = (ref_valid_q[2] || ref_valid_q[3]) && !abort_i;
-  assign ref_offer_time   = ref_valid_q[2] ? ref_rise_entry_q : ref_fall_entry_q;
-  assign ref_offer_action = ref_valid_q[2] ? ACT_HIGH : ACT_LOW;
+  assign ref_offer_valid = (ref_valid_q[REF_RISE_STAGE] || ref_valid_q[REF_FALL_STAGE]) && !abort_i;
+  assign ref_offer_time = ref_valid_q[REF_RISE_STAGE] ? ref_rise_entry_q : ref_fall_entry_q;
+  assign ref_offer_action = ref_valid_q[REF_RISE_STAGE] ? ACT_HIGH : ACT_LOW;
 
   tmu_tg_event_queue #(
       .DEPTH(EVQ_DEPTH),
@@ -601,7 +604,7 @@ module tmu_tg_cal
   assign fixture_o = fixture_q;
 
   // ==========================================================================
-  // Unused inputs
+  // Unused inputs and queue outputs
   // ==========================================================================
   logic unused_inputs;
   assign unused_inputs = ^{issue_i.seq, issue_i.set, issue_i.codes, issue_i.last,
@@ -629,7 +632,8 @@ module tmu_tg_cal
   `TMU_ASSERT(a_no_late_sample, decide |-> sample_valid == '0, clk_i, rst_ni)
 
   // Reference channel
-  `TMU_ASSERT(a_ref_one_offer, !(ref_valid_q[2] && ref_valid_q[3]), clk_i, rst_ni)
+  `TMU_ASSERT(a_ref_one_offer, !(ref_valid_q[REF_RISE_STAGE] && ref_valid_q[REF_FALL_STAGE]),
+              clk_i, rst_ni)
   `TMU_ASSERT(a_ref_offer_taken, ref_offer_valid |-> !ref_offer_error, clk_i, rst_ni)
 
   // Fixture
