@@ -134,6 +134,177 @@ the checker.
 3.1 Testbench Details
 ---------------------
 
+One loop in ``tb_tg_top`` calls the models of both instances at fixed
+offsets within every clock period, so the order of all testbench actions and
+of the log lines is deterministic. The testbench is built by Verilator with
+``--timing``, a time precision of 1 fs, random initial state and assertions
+enabled. Its files are listed in the following table.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dv/tg/tb/tb_tg_top.sv``
+     - clock, instances, ``start_i``, cycle loop, watchdog
+   * - ``dv/tg/tb/tb_tg_pkg.sv``
+     - case reader, log writer, jitter stream, waveform lists
+   * - ``dv/tg/tb/tb_tg_reset.sv``
+     - reset driver of one instance
+   * - ``dv/tg/tb/tb_tg_apb.sv``
+     - APB4 master of one instance
+   * - ``dv/tg/tb/tb_tg_source.sv``
+     - vector source of one instance
+   * - ``dv/tg/tb/tb_tg_macro.sv``
+     - verniers, drivers, device, fixture and comparators of one instance
+   * - ``dv/tg/tb/tb_tg_monitor.sv``
+     - result, fixture and interrupt log of one instance
+   * - ``dv/tg/tb/tb_tg.f``
+     - file list of the testbench
+   * - ``dv/tg/run_cases.py``
+     - builds, runs and checks the cases
+   * - ``dv/tg/targets.py``
+     - figures of the three target runs
+   * - ``dv/tg/tg.mk``
+     - the ``test-tg`` and ``target-tg-*`` make targets
+   * - ``dv/tg/known_issues.txt``
+     - cases known to fail, a name and a reason each
+
+Rising edge n of ``clk_i`` is placed at T/2 + n·T in simulation time. The
+actions within cycle n are listed in the following table.
+
+.. list-table:: Actions within one cycle
+   :header-rows: 1
+
+   * - Offset from edge n
+     - Action
+   * - 0
+     - rising edge of ``clk_i``
+   * - T/8
+     - ``rst_ni``, ``start_i``, APB phase, vector offer and ``return_i`` of
+       cycle n driven
+   * - 7T/8
+     - APB completion, vector take, events, results, ``fixture_o`` and
+       ``irq_o`` of cycle n sampled
+
+A ``reset`` line holds ``rst_ni`` low for its cycles and merges with a reset
+in progress. The log lists the inputs of a cycle first, then for each
+instance in turn its APB completion, take, events with their ``edge`` lines,
+results, fixture route and interrupt.
+
+The run ends after the cycle of the case's ``cycles`` line. An APB transfer
+of the case that has not completed by then gives a ``fail`` line of the
+watchdog, so a design that hangs fails within the simulated cycles and not
+by a wall-clock time-out. Vectors that were never taken are not a failure,
+because vectors offered after the END vector stay with the source.
+
+3.2 Timing Macro Model
+----------------------
+
+The device plane is computed from cycle numbers, not from simulation time.
+The term k·T/256 of an edge time is rounded to the nearest femtosecond. Every
+edge, the reference channel included, takes its own draw of Gaussian jitter
+from one splitmix64 stream seeded by the case and drawn in log order. Each
+pin keeps time-ordered lists of its driver edges and its device waveform,
+each instance a list of its fixture routes, and both instances share one list
+for the reference line. An edge at the same time as an earlier one is applied
+after it. A drive edge sets the driver on at its level, and a driver-off edge
+sets it off. Action 3 on a drive channel is taken as driver off.
+
+The route is the value of ``fixture_o`` in cycle c, applied from c·T + D on
+so that it switches with the same delay as the events. The level that the
+comparators of a pin see is given in the following table.
+
+.. list-table:: Comparator input by fixture route
+   :header-rows: 1
+
+   * - Route
+     - Driver on
+     - Driver off
+   * - 0, normal
+     - driver level
+     - device waveform
+   * - 1, reference fan-out
+     - reference line
+     - reference line
+   * - 2, loopback
+     - driver level
+     - mid (termination)
+   * - 3
+     - mid
+     - mid
+
+The reference line is low before its first edge. A strobe (action 0 on C0 or
+C1) samples the level at its device time, jitter included. A window closing
+(action 2 on C1) samples it at its own time and sets glitch when the level
+changes at any change point of the pin's lists after the opening, up to and
+including the closing. A closing is paired with the latest opening of its pin
+at or before it in device time, and older openings are dropped, so an opening
+left over from an aborted run is never paired. A closing placed before every
+remaining opening takes the oldest one and reports no glitch.
+
+A return is computed in its presentation cycle f + 8, when every edge that
+can precede the sampled time has fired as long as the skews stay within about
+3 T. A ``spurious`` line replaces the bits of a real return due in the same
+slot and cycle. The macro model does not see the reset of the design, so
+driver states and returns in flight are kept through it.
+
+3.3 Running the Cases
+---------------------
+
+``make test-tg`` runs ``dv/tg/run_cases.py`` on every case in
+``dv/tg/tests/cases``, or on the names in ``TG_CASES``, with ``TG_JOBS``
+simulations in parallel (4 by default). The runner builds one simulator from
+``rtl/tg.f`` and ``dv/tg/tb/tb_tg.f`` into ``build/tg/sim`` with two compile
+jobs and writes each case's log, simulator output and checker output to
+``build/tg/cases``. The seed of the random initial state comes from ``SEED``.
+
+A case passes when the simulator exits normally with no assertion failure,
+the log has no ``fail`` line and ends with ``end``, and the checker exits
+with 0. A failed build, a missing log or checker, a checker exit status of 1
+or 2 and a wall-clock time-out of 600 s are failures. A case listed in
+``dv/tg/known_issues.txt`` that fails is reported as XFAIL and one that
+passes as XPASS. The last line gives the number of passed and failed cases,
+where XPASS counts as passed and XFAIL as neither, and the runner exits with
+1 when any case failed.
+
+3.4 Target Runs
+---------------
+
+Each target run simulates one case through the runner and passes its log to
+``dv/tg/targets.py``, which prints one ``TARGET`` line with the figure and
+PASS or FAIL. The target fails when either the run or the figure fails. The
+targets are listed in the following table.
+
+.. list-table:: Target runs
+   :header-rows: 1
+
+   * - Make target
+     - Case (variable)
+     - Figure and limit
+   * - ``target-tg-rate``
+     - ``tg_rate`` (``TG_RATE_CASE``)
+     - results per clock from the first to the last result, exactly 1, with
+       one result per vector taken, SEQ in order, the last flag on the last
+       result only and no error result
+   * - ``target-tg-events``
+     - ``tg_events`` (``TG_EVENTS_CASE``)
+     - the checker's verdict and the number of ``ev`` and ``ref`` lines it
+       compared, bit-exact required
+   * - ``target-tg-cal``
+     - ``tg_cal_target_1`` (``TG_CAL_CASE``)
+     - spread of the edge times after calibration, at most 2.5 vernier steps
+       (27.1 ps), and calibration time, at most 65,536 clocks
+
+The calibration time runs from the start cycle (``start`` line or accepted
+CTRL START write) to the cycle in which ``fixture_o`` returns to 0. The
+spread is taken over the ``edge`` times of every drive edge, strobe and
+window closing of the calibrated instances after the last calibration.
+Window openings and reference edges are left out. The case must program all
+of these edges to the same fraction of T, because the residuals are taken
+modulo T around the circular mean of (time - D) mod T. Every one of the 48
+channels of each calibrated instance must appear.
+
 4. Case and Log Files
 =====================
 

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import math
 import subprocess
 import sys
 from pathlib import Path
@@ -12,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 CHECKER = ROOT / "dv" / "tg" / "model" / "check.py"
 
 PERIOD_FS = 2_777_778
+MACRO_DELAY_FS = 1_000_000
 STEP_FS = PERIOD_FS / 256
 
 # Targets
@@ -19,9 +21,6 @@ RATE_RESULTS_PER_CLOCK = 1.0
 CAL_SPREAD_STEPS = 2.5
 CAL_CLOCKS_MAX = 65_536
 CHANNELS_PER_INSTANCE = 48
-
-# Edges further apart than this belong to different programmed times
-CLUSTER_GAP_FS = 2 * PERIOD_FS
 
 ADDR_CTRL = 0x0004
 CTRL_START = 0x2
@@ -187,37 +186,35 @@ def target_cal(case, log):
     calibrated = sorted({instance for instance, _, _ in spans})
     after = max(end for _, _, end in spans)
 
-    # Drive edges, strobes and window closings after the last calibration
-    times = []
+    # Drive edges, strobes and window closings of the run after calibration
+    phases = []
     channels = set()
     for words, time_fs in edges_with_events(items):
         if words[0] != "ev" or number(words[2]) <= after:
             continue
         instance, pin, chan, action = (number(words[index]) for index in (1, 3, 4, 6))
-        if chan == CH_C0 and action == ACT_OPEN:
+        if instance not in calibrated or (chan == CH_C0 and action == ACT_OPEN):
             continue
-        times.append(time_fs)
+        phases.append((time_fs - MACRO_DELAY_FS) % PERIOD_FS)
         channels.add((instance, pin, chan))
-    if not times:
+    if not phases:
         return f"calibration {clocks} clocks, no edge after it", False
 
-    times.sort()
-    clusters = [[times[0]]]
-    for time_fs in times[1:]:
-        if time_fs - clusters[-1][-1] > CLUSTER_GAP_FS:
-            clusters.append([])
-        clusters[-1].append(time_fs)
-    spread_fs = max(cluster[-1] - cluster[0] for cluster in clusters)
+    # Every edge is programmed to the same fraction of T, so the residuals
+    # are taken around the circular mean of the phases.
+    angles = [2 * math.pi * phase / PERIOD_FS for phase in phases]
+    center = math.atan2(sum(math.sin(angle) for angle in angles),
+                        sum(math.cos(angle) for angle in angles)) * PERIOD_FS / (2 * math.pi)
+    residuals = [(phase - center + PERIOD_FS / 2) % PERIOD_FS - PERIOD_FS / 2 for phase in phases]
+    spread_fs = max(residuals) - min(residuals)
     spread_steps = spread_fs / STEP_FS
-    covered = {instance: sum(1 for channel in channels if channel[0] == instance)
-               for instance in calibrated}
+    covered = [sum(1 for channel in channels if channel[0] == instance) for instance in calibrated]
 
-    figure = (f"spread {spread_steps:.2f} steps ({spread_fs / 1000:.1f} ps) over "
-              f"{len(clusters)} programmed times and "
-              f"{' + '.join(str(covered[instance]) for instance in calibrated)} channels, "
+    figure = (f"spread {spread_steps:.2f} steps ({spread_fs / 1000:.1f} ps) over {len(phases)} edges "
+              f"of {' + '.join(str(count) for count in covered)} channels, "
               f"calibration {clocks} clocks")
     ok = (spread_steps <= CAL_SPREAD_STEPS and clocks <= CAL_CLOCKS_MAX
-          and all(count == CHANNELS_PER_INSTANCE for count in covered.values()))
+          and all(count == CHANNELS_PER_INSTANCE for count in covered))
     return figure, ok
 
 

@@ -9,9 +9,9 @@ TG_CASES ?=
 TG_JOBS  ?= 4
 
 # Case measured by each target run
-TG_RATE_CASE   ?= target_rate
-TG_EVENTS_CASE ?= target_events
-TG_CAL_CASE    ?= target_cal
+TG_RATE_CASE   ?= tg_rate
+TG_EVENTS_CASE ?= tg_events
+TG_CAL_CASE    ?= tg_cal_target_1
 
 TG_BUILD := $(BUILD)/tg
 TG_RUN   := VERILATOR=$(VERILATOR) $(PYTHON) dv/tg/run_cases.py --build $(TG_BUILD) --seed $(SEED)
