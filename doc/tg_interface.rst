@@ -632,7 +632,8 @@ issued in that cycle, the run ends with an underrun error in cycle i.
 After the END vector is issued, no vector is issued until the next arm and
 the block takes no vector. The run ends normally when its last result has left
 and every event has fired. The block is IDLE from the cycle after the later of
-the two, and sets IRQ_FLAGS.DONE in that cycle. The drivers keep their state.
+the two. IRQ_FLAGS.DONE reads as set from that first IDLE cycle on, and
+``irq_o`` can follow in the next cycle. The drivers keep their state.
 
 The FIFO is flushed when a run ends, normally or by an abort, and by ABORT in
 ARMED. Vectors offered after the END vector stay with the source, so a change
@@ -857,7 +858,7 @@ IDLE again. In the cycle after s every pin's E3 carries a driver-off event
 with code 0. The calibration ends in cycle i + P_c, where i is the issue cycle of its last
 vector (the cycle in which a further vector would issue). By then every
 return of the last step has arrived. The block is IDLE from the next cycle
-and sets IRQ_FLAGS.CAL_DONE there.
+and IRQ_FLAGS.CAL_DONE reads as set from that cycle on.
 
 11.2 Calibration vectors
 ------------------------

@@ -467,11 +467,10 @@ of them tests that reading.
    * - record and IRQ_FLAGS of an error detected in cycle e
      - shown from cycle e + 2, for every error including calibration errors
    * - IRQ_FLAGS.DONE and CAL_DONE
-     - set in the first IDLE cycle and readable from the cycle after it, as
-       an error reported in cycle a is shown from a + 1. ``irq_o`` rises one
-       cycle later again
+     - readable from the first IDLE cycle on, and ``irq_o`` rises in the
+       cycle after
    * - error detected in the last cycle of a run or calibration
-     - the run or calibration ends by abort, with no DONE or CAL_DONE
+     - recorded with its IRQ_FLAGS bit, no abort, DONE or CAL_DONE as usual
    * - ABORT access in the abort cycle a
      - no effect and no PSLVERR
    * - returns in the start cycle s

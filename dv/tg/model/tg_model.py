@@ -592,12 +592,12 @@ class Instance:
         if run is not None and self.state == RUNNING and run.end_result is not None \
                 and c >= self.max_fire:
             self.run_state = None
-            self.flag_sets[c + 2] |= 1 << IRQ_DONE
+            self.flag_sets[c + 1] |= 1 << IRQ_DONE
             self.at(c + 1, self.become_idle)
         cal = self.cal
         if cal is not None and self.state == CALIBRATING and c == cal.end_cycle:
             self.cal = None
-            self.flag_sets[c + 2] |= 1 << IRQ_CAL_DONE
+            self.flag_sets[c + 1] |= 1 << IRQ_CAL_DONE
             self.fixture_at[c + 1] = 0
             self.driver_on = [False] * PINS
             self.at(c + 1, self.become_idle)
