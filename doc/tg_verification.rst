@@ -577,8 +577,24 @@ values worked out by hand from the specification.
 8. Cases
 ========
 
-The cases are in ``dv/tg/tests/cases`` and are listed in the following table
-with what each covers.
+The cases are in ``dv/tg/tests/cases``. Every case except ``smoke`` is
+written by ``dv/tg/tests/gen_cases.py`` from fixed seeds and committed with
+it, and ``gen_cases.py --check`` fails when a committed file differs from the
+generator's output. A case holds stimulus only.
+
+The generator keeps its own copy of the time rules of the specification
+(start times, rounding, queue and reorder limits) and of the search of
+section 11.3. It uses them only to shape the stimulus. Random programs are
+kept free of unintended timing errors, each error case is checked to hit the
+error it names first, each calibration case to end its searches as named
+without jitter, and device transitions are placed more than 3 ns from every
+strobe and window that samples them. Cases that only need fixed device levels
+set them at time 0. A timed stimulus (``start_i``, an ABORT in a chosen
+cycle, a withheld return) is placed after an upper bound of the APB traffic
+ahead of it, 2 cycles for a register access and 6 for a timing memory access.
+
+The cases are listed in the following table with what each covers. Section
+numbers refer to the Timing Generator Interface Specification.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -588,3 +604,136 @@ with what each covers.
    * - ``smoke``
      - arm, five vectors on pins 0 to 3, software start, CL, CH and CM
        against a device held high
+   * - ``tg_smoke_formats``
+     - NRZ, RZ, RO and SBC with drive 0 and 1, mixed formats in one set, MASK
+       after drive vectors places the driver-off edge on E3 (section 5.3)
+   * - ``tg_smoke_strobe``
+     - edge strobes with CL, CH and CM passing and failing, device levels
+       changing between vectors (sections 5.4, 12)
+   * - ``tg_smoke_window``
+     - window compares passing, failing on level and failing on a glitch placed
+       in the middle of the window (sections 5.4, 12)
+   * - ``tg_mask_keep``
+     - MASK and KEEP with the driver on and off, the reserved code 7 (sections
+       5.2, 5.3)
+   * - ``tg_set_switch``
+     - 16 timing sets at P = T, the set changing on every vector (sections 4.3,
+       8.2)
+   * - ``tg_random_1``, ``tg_random_2``
+     - random programs over all 64 sets on both instances, random periods from
+       T to 6 T with fractions, offsets below P, random deskews (sections 4, 5,
+       8)
+   * - ``tg_random_pt_1``, ``tg_random_pt_2``
+     - as above with every period T (sections 4, 5, 8)
+   * - ``tg_period_extremes``
+     - P = T, periods with rounding ties (T + 2^-9 T, T + 2^-16 T), the largest
+       period on the END vector (sections 4.1, 4.2)
+   * - ``tg_offset_max``
+     - every offset one step below P at P = T, 3.5 T and just above 1.5 T
+       (sections 4.1, 8.2)
+   * - ``tg_deskew_extremes``
+     - deskew -256 on every channel of instance 0 and +255 on every channel of
+       instance 1 (sections 4.2, 8.2)
+   * - ``tg_underrun``
+     - the source stops at P = T, and at P = 4 T one vector arrives just in
+       time and the next one cycle late (sections 7.2, 10)
+   * - ``tg_abort``
+     - ABORT with strobe returns in flight, reads and a refused table write
+       while DRAINING, then a second run (section 10.2)
+   * - ``tg_table_busy``
+     - table writes and a timing read refused in ARMED, RUNNING and CAL_ARMED,
+       tables read back unchanged (section 6.1)
+   * - ``tg_reset_midrun``
+     - reset of instance 0 in mid-run while instance 1 runs on, reset of
+       instance 1 while ARMED, an access in the first cycle after each reset,
+       runs on the kept timing memories (section 2)
+   * - ``tg_registers``
+     - unmapped and unaligned addresses, read-only registers, range checks of
+       PERIOD, DESKEW and the calibration registers, CAL_ARM preconditions,
+       refused commands, byte strobes (sections 6, 7.1, 11.1)
+   * - ``tg_registers_reserved``
+     - writes with reserved bits set above a range-checked field (CAL_PERIOD,
+       CAL_SAMPLES, DESKEW) (section 6.1)
+   * - ``tg_irq``
+     - interrupt from DONE and from an abort, enables, write-one-to-clear
+       (section 6.2)
+   * - ``tg_start_both``
+     - START write in the cycle of ``start_i``, ABORT in ARMED in the cycle of
+       ``start_i``, START refused in IDLE (sections 7.1, 13)
+   * - ``tg_two_instances``
+     - two instances with different programs started together by ``start_i``
+       (section 7.1)
+   * - ``tg_review_1``
+     - C0 and C1 deskews of +102 and -102 steps with a window from 0.30 T to
+       0.80 T at P = T, and a strobe whose return meets a window closing of the
+       next vector on the other lane (sections 5.4, 9.1)
+   * - ``tg_review_2``
+     - P = 1.1 T, E0 offset 0 and deskew -0.30 T, so a late issue meets an
+       early edge (section 4.3)
+   * - ``tg_review_5``
+     - ABORT with window compares in flight at P = T, ARM refused while
+       DRAINING and then accepted, ``start_i`` ignored in the drain (section
+       10.2)
+   * - ``tg_review_6``
+     - the largest period followed by shorter ones (sections 4.1, 4.3)
+   * - ``tg_review_8``
+     - vectors offered past the END vector, tables rewritten before the next
+       arm (section 7.2)
+   * - ``tg_err_order``
+     - P = 1.5 T with E1 offsets 1.4 T and 0 on consecutive vectors (section
+       8.2)
+   * - ``tg_err_full``
+     - E1 offset 10 T at P = T, a fifth event pending on one channel (section
+       8.2)
+   * - ``tg_err_window``
+     - window closing equal to its opening, and a closing below the opening
+       that deskew moves after it at the port (sections 5.4, 10)
+   * - ``tg_err_rob``
+     - a strobe 40 T after its vector followed by vectors without compares
+       (section 9.2)
+   * - ``tg_err_macro_missing``
+     - a due strobe return withheld on lane 0 (sections 9.1, 10)
+   * - ``tg_err_macro_window``
+     - a due window return withheld on lane 1 (sections 9.1, 10)
+   * - ``tg_err_macro_spurious``
+     - a return on a lane with none due, and returns before the start (sections
+       9.1, 10)
+   * - ``tg_err_after_last``
+     - a spurious return after the last result has left while a drive edge is
+       still pending (section 13)
+   * - ``tg_err_abort_same_cycle``
+     - an ABORT access phase in the cycle an underrun is detected (section 13)
+   * - ``tg_cal_found``
+     - skews over ±1.5 ns, 2 ps RMS jitter, 64 samples, CAL_PERIOD 12, every
+       channel found (section 11)
+   * - ``tg_cal_not_found``
+     - C1 and drive skews of ±6 ns, outside the search window (section 11.3)
+   * - ``tg_cal_no_reference``
+     - REF_ENABLE clear, every compare search not found and every drive search
+       not run (section 11.3)
+   * - ``tg_cal_range``
+     - skews of ±3.3 ns on C1, E1 and E3, found past the deskew range (section
+       11.3)
+   * - ``tg_cal_c0_fail``
+     - C0 not found on one pin and out of range on another, their drive
+       searches not run (section 11.3)
+   * - ``tg_cal_jitter_edge``
+     - every skew 0.3 ps beside a step boundary, 2 ps RMS jitter (section 11.3)
+   * - ``tg_cal_two_instances``
+     - two instances calibrated together, the reference driven by instance 0
+       only, started by ``start_i`` (section 11.1)
+   * - ``tg_cal_abort``
+     - calibration aborted in the C1 search, then a run (sections 10.2, 11.3)
+   * - ``tg_cal_run``
+     - a run right after calibration with the new deskews (section 11)
+   * - ``tg_rate``
+     - 2,400 vectors at P = T, pins 0 to 3 in SBC format, pins 4 to 7 in window
+       compare, the source always valid. Measured by
+       ``target-tg-rate``
+   * - ``tg_events``
+     - 3,000 random vectors over all 64 sets with random periods, offsets and
+       deskews. Measured by ``target-tg-events``
+   * - ``tg_cal_target_1`` to ``tg_cal_target_3``
+     - skews over ±1.5 ns, 2 ps RMS jitter, N = 64, CAL_PERIOD 12, then a run
+       at P = T with every edge programmed to 0.5 T after its vector start,
+       except the C0 window openings. Measured by ``target-tg-cal``

@@ -37,7 +37,7 @@ STEP         = 256
 # Timing memory accesses have wait states that the interface leaves open.
 APB_FIRST    = 8
 REG_COST     = 2
-TABLE_COST   = 8
+TABLE_COST   = 6
 
 # Registers
 ID           = 0x0000
@@ -459,8 +459,8 @@ class Case:
     # ------------------------------------------------------------------------
     # Calibration
     # ------------------------------------------------------------------------
-    def cal_setup(self, inst, period=12, samples=2, nom_compare=0x0400, nom_drive=0x0600, ref=False):
-        self.write(inst, CAL_PERIOD, period)
+    def cal_setup(self, inst, period=12, samples=2, nom_compare=0x0400, nom_drive=0x0600, ref=False, at=None):
+        self.write(inst, CAL_PERIOD, period, at=at)
         self.write(inst, CAL_SAMPLES, samples)
         self.write(inst, CAL_NOM_CMP, nom_compare)
         self.write(inst, CAL_NOM_DRV, nom_drive)
@@ -892,8 +892,7 @@ def case_table_busy():
     tracker = case.plan(0, start, vectors)
     constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: LOW})
     case.run_done(0, tracker)
-    case.busy[0] = max(case.busy[0], tracker.end() + 10)
-    case.cal_setup(0)
+    case.cal_setup(0, at=tracker.end() + 10)
     for addr, data in protected:
         case.write(0, addr, data)
     case.read(0, STATUS)
@@ -1615,7 +1614,6 @@ def case_cal_run():
     random_skews(case, 0, seeded_rng("tg_cal_run"))
     case.program_set(0, 0, uniform_set(period_reg(4), [steps(Fraction(1, 2))] * 4 + [steps(2), steps(3)], SBC))
     _, end = calibration(case, [0], expect={})
-    case.busy[0] = max(case.busy[0], end + 20)
     roles = ["drive"] * 4 + ["compare"] * 4
     rng = seeded_rng("tg_cal_run_vectors")
     vectors = [(0, random_codes(rng, roles), index == 99) for index in range(100)]
@@ -1639,7 +1637,6 @@ def case_cal_target(index):
     case.program_set(0, 0, uniform_set(ONE, [middle] * 5 + [middle + 40], SBC))
     case.program_set(0, 1, uniform_set(ONE, [middle] * 4 + [0, middle], SBC, window=True))
     _, end = calibration(case, [0], expect={})
-    case.busy[0] = max(case.busy[0], end + 20)
     vectors = []
     for repeat in range(4):
         vectors += [(0, all_pins(D1), False), (0, all_pins(CH), False), (0, all_pins(D0), False),
