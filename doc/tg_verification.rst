@@ -628,6 +628,9 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_period_extremes``
      - P = T, periods with rounding ties (T + 2^-9 T, T + 2^-16 T), the largest
        period on the END vector (sections 4.1, 4.2)
+   * - ``tg_period_wrap``
+     - seventeen vectors at the largest period, so start and fire cycles pass
+       2^20, then shorter vectors (sections 4.1, 4.2)
    * - ``tg_offset_max``
      - every offset one step below P at P = T, 3.5 T and just above 1.5 T
        (sections 4.1, 8.2)
@@ -637,6 +640,10 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_underrun``
      - the source stops at P = T, and at P = 4 T one vector arrives just in
        time and the next one cycle late (sections 7.2, 10)
+   * - ``tg_underrun_first``
+     - a start with an empty FIFO, a first vector taken one cycle too late, a
+       run of one END vector and a first vector taken just in time (section
+       7.2)
    * - ``tg_abort``
      - ABORT with strobe returns in flight, reads and a refused table write
        while DRAINING, then a second run (section 10.2)
@@ -647,6 +654,10 @@ numbers refer to the Timing Generator Interface Specification.
      - reset of instance 0 in mid-run while instance 1 runs on, reset of
        instance 1 while ARMED, an access in the first cycle after each reset,
        runs on the kept timing memories (section 2)
+   * - ``tg_reset_calibration``
+     - reset in the middle of a calibration, ABORT in CAL_ARMED in the cycle
+       of ``start_i``, reset while DRAINING, an access in the first cycle
+       after each reset (sections 2, 13)
    * - ``tg_registers``
      - unmapped and unaligned addresses, read-only registers, range checks of
        PERIOD, DESKEW and the calibration registers, CAL_ARM preconditions,
@@ -657,6 +668,9 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_irq``
      - interrupt from DONE and from an abort, enables, write-one-to-clear
        (section 6.2)
+   * - ``tg_irq_race``
+     - a write clearing IRQ_FLAGS.DONE that takes effect in the cycle DONE is
+       set, and one a cycle later (section 13)
    * - ``tg_start_both``
      - START write in the cycle of ``start_i``, ABORT in ARMED in the cycle of
        ``start_i``, START refused in IDLE (sections 7.1, 13)
@@ -682,6 +696,9 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_err_order``
      - P = 1.5 T with E1 offsets 1.4 T and 0 on consecutive vectors (section
        8.2)
+   * - ``tg_err_multi``
+     - an order error and a window error in one entry cycle on two pins
+       (sections 10.1, 13)
    * - ``tg_err_full``
      - E1 offset 10 T at P = T, a fifth event pending on one channel (section
        8.2)

@@ -360,10 +360,10 @@ class Case:
         self.write(inst, deskew_addr(pin, chan), value)
         self.tables[inst].deskew[(pin, chan)] = value
 
-    def arm(self, inst, vectors, at=None):
+    def arm(self, inst, vectors, at=None, offer=0):
         self.write(inst, CTRL, ARM, at=at)
         for tset, codes, end in vectors:
-            self.vec(inst, vector_word(codes, tset, end))
+            self.vec(inst, vector_word(codes, tset, end), at=offer)
 
     def start_by_write(self, inst, gap=12):
         """START through CTRL once the FIFO has had time to fill."""
@@ -1141,6 +1141,119 @@ def case_two_instances():
     return case
 
 
+def case_period_wrap():
+    case = Case("tg_period_wrap", ["Seventeen vectors at the largest period, so start and fire cycles wrap modulo "
+                                   "2^20, then short vectors."])
+    case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), steps(6)], SBC,
+                                       window=True))
+    case.program_set(0, 1, uniform_set(period_reg(Fraction(5, 4)), [0, 60, 120, 30, 150, 300], RZ))
+    codes = [[(D0, D1)[(index + pin) % 2] if pin < 4 else (CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
+             for index in range(40)]
+    vectors = [(0, codes[index], False) for index in range(17)]
+    vectors += [(1, codes[index], index == 39) for index in range(17, 40)]
+    case.arm(0, vectors)
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, vectors)
+    if (tracker.vectors[16]["t0"] >> 16) < (1 << 20):
+        raise ValueError("tg_period_wrap: the start times do not pass 2^20")
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+
+def case_underrun_first():
+    case = Case("tg_underrun_first", ["Underrun of the first vector: a start with an empty FIFO, and a vector taken "
+                                      "one cycle too late;", "then a run of one END vector and a first vector "
+                                      "taken just in time."])
+    for inst in (0, 1):
+        compare_program(case, inst)
+        case.write(inst, CTRL, ARM)
+    start = start_together(case, [0, 1])
+    case.vec(1, vector_word([D1, D0, CH, CL, CM, KEEP, MASK, CH], 0), at=start - 1)
+    for inst in (0, 1):
+        case.readback(inst, at=start + 40)
+    case.arm(0, [(0, [D0, D1, CL, CH, CM, MASK, KEEP, CL], True)], offer=start + 20)
+    case.start_by_write(0)
+    case.readback(0, at=case.busy[0] + 30)
+
+    again = max(case.busy) + 40
+    case.write(1, CTRL, ARM, at=again - 30)
+    case.vec(1, vector_word([D0, D1, CL, CH, CM, KEEP, MASK, CL], 0), at=again - 2)
+    for index in range(10):
+        case.vec(1, vector_word([D1, D0, CH, CL, CM, KEEP, MASK, CH], 0, index == 9))
+    case.start(again)
+    case.readback(1, at=again + 60)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    return case
+
+
+def case_irq_race():
+    case = Case("tg_irq_race", ["A write clearing IRQ_FLAGS.DONE that takes effect in the cycle DONE is set "
+                                "(instance 0) and one cycle later (instance 1)."])
+    vectors = [(0, [D1, D0, CH, CL, CM, KEEP, MASK, CH], index == 7) for index in range(8)]
+    for inst in (0, 1):
+        compare_program(case, inst)
+        case.write(inst, IRQ_EN, 0x01)
+        case.arm(inst, vectors)
+    start = start_together(case, [0, 1])
+    for inst in (0, 1):
+        tracker = case.plan(inst, start, vectors)
+        case.run_done(inst, tracker)
+        done = tracker.end() - 1 + inst
+        case.exact(inst, done - 1)
+        case.write(inst, IRQ_FLAGS, 0x01, at=done - 1)
+        case.read(inst, IRQ_FLAGS)
+        case.write(inst, IRQ_FLAGS, 0x01)
+        case.read(inst, IRQ_FLAGS)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    return case
+
+
+def case_reset_calibration():
+    case = Case("tg_reset_calibration", ["Instance 0 reset in the middle of a calibration, instance 1 ABORT in "
+                                         "CAL_ARMED in the cycle of start_i,", "then instance 1 reset while DRAINING, "
+                                         "each reset followed by an access in its first cycle."], seed=21,
+                jitter=2000)
+    random_skews(case, 0, seeded_rng("tg_reset_calibration"))
+    case.cal_setup(0, 12, 0, 0x0540, 0x0680, ref=True)
+    begin = case.start_by_write(0, gap=0)
+    reset_at = begin + 6000
+    case.reset(0, reset_at, 4)
+    case.cal_readback(0, at=reset_at + 4)
+    compare_program(case, 0)
+    vectors = [(0, [D1, D0, CH, CL, CM, KEEP, MASK, CH], index == 11) for index in range(12)]
+    case.arm(0, vectors)
+    case.start_by_write(0)
+    case.readback(0, at=case.busy[0] + 60)
+
+    case.cal_setup(1, 12, 0, 0x0540, 0x0680, at=begin + 100)
+    race = case.busy[1] + 4
+    case.exact(1, race - 1)
+    case.write(1, CTRL, ABORT, at=race - 1)
+    case.start(race)
+    case.read(1, STATUS)
+    compare_program(case, 1, window=True)
+    run = [(0, [CH, CL, CM, CH, CL, CM, D1, D0], index == 39) for index in range(40)]
+    case.arm(1, run)
+    start = start_together(case, [1])
+    abort = start + 20
+    case.exact(1, abort - 1)
+    case.write(1, CTRL, ABORT, at=abort - 1)
+    case.reset(1, abort + 4, 2)
+    case.read(1, STATUS, at=abort + 6)
+    case.readback(1)
+    rest = [(0, [CL, CH, CM, CL, CH, CM, D0, D1], index == 9) for index in range(10)]
+    case.arm(1, rest)
+    case.start_by_write(1)
+    case.readback(1, at=case.busy[1] + 60)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {pin: (LOW, HIGH, MID)[pin % 3] for pin in range(PINS)})
+    return case
+
+
 # ============================================================================
 # Cases of the plan review findings
 # ============================================================================
@@ -1299,6 +1412,24 @@ def case_err_order():
     vectors += [(0, all_pins(D0), index == 9) for index in range(10)]
     constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID})
     error_run(case, vectors, [("order", 1, E1)])
+    return case
+
+
+def case_err_multi():
+    case = Case("tg_err_multi", ["Two timing errors in one entry cycle: order on E1 of pin 5 and a window closing "
+                                 "on its opening on pin 2; pin 2 is recorded."])
+    first = uniform_set(period_reg(Fraction(3, 2)), [0, 40, 50, 10, 80, 200], NRZ, window=True)
+    second = uniform_set(period_reg(Fraction(3, 2)), [0, 40, 50, 10, 80, 200], NRZ, window=True)
+    first.pins[5].offsets[E1] = steps(Fraction(7, 5))
+    second.pins[5].offsets[E1] = 0
+    second.pins[2].offsets[C1] = second.pins[2].offsets[C0]
+    case.program_set(0, 0, first)
+    case.program_set(0, 1, second)
+    vectors = [(0, [D1, D0, CH, CL, CM, D0, KEEP, KEEP], False) for _ in range(6)]
+    vectors += [(0, [D1, D0, CH, CL, CM, D1, KEEP, KEEP], False), (1, [D1, D0, CH, CL, CM, D0, KEEP, KEEP], False)]
+    vectors += [(0, all_pins(D0), index == 5) for index in range(6)]
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID})
+    error_run(case, vectors, ["window", ("order", 5, E1)])
     return case
 
 
@@ -1705,15 +1836,19 @@ CASES = [
     lambda: case_random("tg_random_pt_1", True),
     lambda: case_random("tg_random_pt_2", True),
     case_period_extremes,
+    case_period_wrap,
     case_offset_max,
     case_deskew_extremes,
     case_underrun,
+    case_underrun_first,
     case_abort,
     case_table_busy,
     case_reset_midrun,
+    case_reset_calibration,
     case_registers,
     case_registers_reserved,
     case_irq,
+    case_irq_race,
     case_start_both,
     case_two_instances,
     case_review_1,
@@ -1722,6 +1857,7 @@ CASES = [
     case_review_6,
     case_review_8,
     case_err_order,
+    case_err_multi,
     case_err_full,
     case_err_window,
     case_err_rob,
