@@ -187,8 +187,11 @@ actions within cycle n are listed in the following table.
      - APB completion, vector take, events, results, ``fixture_o`` and
        ``irq_o`` of cycle n sampled
 
-A ``reset`` line holds ``rst_ni`` low for its cycles and merges with a reset
-in progress. The log lists the inputs of a cycle first, then for each
+Both ``rst_ni`` inputs are high at time 0 and low from 1 fs, so the
+asynchronous reset sees a falling edge whatever the random initial state.
+A flop whose reset net started low saw no such edge and is cleared only by
+edge 0, so assertions are checked from cycle 0 on. A ``reset`` line holds
+``rst_ni`` low for its cycles and merges with a reset in progress. The log lists the inputs of a cycle first, then for each
 instance in turn its APB completion, take, events with their ``edge`` lines,
 results, fixture route and interrupt.
 

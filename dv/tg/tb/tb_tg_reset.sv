@@ -12,7 +12,13 @@ module tb_tg_reset
     output logic rst_no
 );
 
-  function automatic void init();
+  // Power-on: high at time 0 and low from 1 fs, so the asynchronous reset
+  // sees a falling edge whatever the random initial value of the net was
+  function automatic void power_up();
+    rst_no = 1'b1;
+  endfunction
+
+  function automatic void power_on_reset();
     rst_no = 1'b0;
   endfunction
 

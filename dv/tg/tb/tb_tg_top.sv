@@ -136,8 +136,6 @@ module tb_tg_top;
   // Cycle steps, both instances in order
   // --------------------------------------------------------------------------
   function automatic void init_all();
-    g_instance[0].u_reset.init();
-    g_instance[1].u_reset.init();
     g_instance[0].u_apb.init();
     g_instance[1].u_apb.init();
     g_instance[0].u_source.init();
@@ -205,8 +203,17 @@ module tb_tg_top;
     string  log_path;
     longint cycle;
 
+    // Flops that start at a random value and miss the reset edge are only
+    // cleared by edge 0, so assertions are checked from cycle 0 on.
+    $assertoff;
     start = 1'b0;
+    g_instance[0].u_reset.power_up();
+    g_instance[1].u_reset.power_up();
     init_all();
+    #1;
+    g_instance[0].u_reset.power_on_reset();
+    g_instance[1].u_reset.power_on_reset();
+
     if (!$value$plusargs("case=%s", case_path) || !$value$plusargs("log=%s", log_path)) begin
       $fatal(1, "tb_tg_top: +case=FILE and +log=FILE are required");
     end
@@ -218,6 +225,7 @@ module tb_tg_top;
       init_all();
       for (cycle = 0; cycle <= case_cycles; cycle++) begin
         wait_until(EDGE0_FS + cycle * PERIOD_FS + DRIVE_AT_FS);
+        if (cycle == 0) $asserton;
         drive_all(cycle);
         wait_until(EDGE0_FS + cycle * PERIOD_FS + SAMPLE_AT_FS);
         sample_all(cycle);
