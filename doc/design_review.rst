@@ -493,3 +493,129 @@ and the model and the RTL follow the closed text.
      - minor
      - The reset's edge is named B.
      - (text only)
+
+7. Timing Generator Review
+==========================
+
+The plan of the timing generator was reviewed before its design work by a
+reviewer who had no part in it and who was given only the requirements and
+the plan. The concrete cases below were worked through the plan, and each fix
+is part of the Timing Generator Interface Specification. A case named in the
+last column is a top-level case in ``dv/tg/tests/cases`` unless it names a
+make target.
+
+.. list-table:: Timing generator review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - P = T, window from 0.30 T to 0.80 T, C0 deskew +0.40 T and C1 deskew
+       -0.40 T on one pin. The opening fires at t0 + 0.70 T and the closing
+       at t0 + 0.40 T, so a legal window aborted the run, and a strobe at
+       0.9 T followed by a closing at 1.5 T was called out of order.
+     - serious
+     - Each compare returns on the lane of its completing channel (strobe on
+       C0, window on C1) a fixed latency after that event, each lane is
+       paired in order with its own pending record and checked against its
+       expected return cycle, and the window order is checked on t0 + offset
+       before deskew (sections 5.4 and 9.1).
+     - ``tg_review_1``
+   * - 2
+     - Pipeline 4, LEAD 5, P = 1.1 T, E0 offset 0, deskew -0.30 T. Vector 1
+       issues at s+2 with t0 = s+6.1, its event fires in cycle s+5 but enters
+       the queue at s+6, and a legal program aborts with "fire cycle already
+       past".
+     - serious
+     - A vector's t0 lies between LEAD - 1 and LEAD ahead at issue, so LEAD
+       is the issue-to-fire pipeline plus two. LEAD is 6 with events entering
+       three cycles after issue (section 4.3).
+     - ``tg_review_2``, every case (the past check never fires in a legal
+       program)
+   * - 3
+     - Instance 0 drives the reference and software starts instance 1 two
+       clocks later. Instance 1's strobes lag by 2 T, every search lands at
+       the window edge, and with a one-clock lag every channel is written one
+       clock wrong with no error.
+     - serious
+     - Calibration is armed over APB and starts on a software start or
+       ``start_i``, with equal periods, sample counts and nominal times in
+       every instance (section 11.1).
+     - ``tg_cal_two_instances``
+   * - 4
+     - A two-step accuracy target below the method's own budget. A strobe
+       keeps 0 to 1 step from its search and a drive edge measured through it
+       -1 to +1 step, and with 2 ps RMS jitter a step 0.3 ps from a crossing
+       flips a 64-sample majority about one time in four, giving 2.12 steps.
+     - serious
+     - The target spread is 2.5 steps (27.1 ps) at 64 samples per step.
+     - ``make target-tg-cal`` (``tg_cal_target_1`` to ``_3``),
+       ``tg_cal_jitter_edge``
+   * - 5
+     - Macro latency 10, window compares at P = T, abort at cycle a, re-arm
+       at a+3, start at a+4. The stale return at a+8 pairs with the new run's
+       first compare, and every later result shifts by one.
+     - serious
+     - After an abort the block drains for the return latency, discarding
+       returns and refusing ARM and START, and returns are matched by their
+       expected cycle (sections 9.1 and 10.2).
+     - ``tg_review_5``, ``tg_abort``
+   * - 6
+     - P = 65,535 T with LEAD 6. 6 - 1 + 65,535 wraps a 16.16 register to 4
+       and the next vector issues 65,535 cycles early.
+     - minor
+     - The next-vector time is kept as 17.16 (section 4.3).
+     - ``tg_review_6``, ``tg_period_extremes``
+   * - 7
+     - A pin's C0 search fails and keeps deskew 0 while its true skew is
+       +1.2 ns. Its four drive deskews are then written about 110 steps
+       wrong and reported as found.
+     - minor
+     - A pin whose C0 search was not written skips its drive searches, which
+       stay not run (section 11.3).
+     - ``tg_cal_c0_fail``
+   * - 8
+     - Pattern B's first vectors enter the FIFO behind pattern A's END
+       vector, software rewrites their timing set while idle, and B issues
+       them with the old period and new offsets.
+     - minor
+     - No vector is taken after the END vector until the next arm, and the
+       FIFO is flushed at every end and abort (section 7.2).
+     - ``tg_review_8``
+
+7.1 Readings Settled in Verification
+------------------------------------
+
+The reference model was written from the specification without the RTL.
+Where it and the design first disagreed, the specification was made exact and
+the side that did not follow it was changed. The cases are listed in the
+following table.
+
+.. list-table:: Readings settled
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Settled reading
+     - Covered by
+   * - A channel idle for 2^19 cycles or more, then an event. Fire cycles
+       compared modulo 2^20 against the last event taken called it out of
+       order.
+     - The order check compares only with a last event that is still pending
+       (section 8.2).
+     - ``tg_period_extremes``, model self-test
+   * - A write with no strobe to an unmapped address, or to a read-only
+       register.
+     - PSLVERR for an unmapped or unaligned address, none otherwise (section
+       6.1).
+     - ``tg_registers_reserved``
+   * - IRQ_FLAGS.DONE read in the first IDLE cycle.
+     - Reads as set, with ``irq_o`` in the next cycle (section 7.2).
+     - ``tg_irq``, ``tg_cal_found``
+   * - A spurious return detected in the last cycle of a run.
+     - Recorded, with no abort (section 13).
+     - model reading, no case yet
