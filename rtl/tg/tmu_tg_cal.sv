@@ -63,16 +63,6 @@ module tmu_tg_cal
     ENGINE_TAIL  = 2'd2
   } engine_state_e;
 
-  function automatic cal_phase_e next_phase(cal_phase_e phase);
-    unique case (phase)
-      PH_C0:   return PH_C1;
-      PH_C1:   return PH_E0;
-      PH_E0:   return PH_E1;
-      PH_E1:   return PH_E2;
-      default: return PH_E3;
-    endcase
-  endfunction
-
   function automatic logic is_compare_phase(cal_phase_e phase);
     return (phase == PH_C0) || (phase == PH_C1);
   endfunction
@@ -98,6 +88,7 @@ module tmu_tg_cal
 
   // position of the next vector
   cal_phase_e                       phase_q;
+  cal_phase_e                       phase_next;
   logic          [  STEP_IDX_W-1:0] step_q;
   logic          [ CAL_COUNT_W-1:0] vector_q;
 
@@ -126,6 +117,7 @@ module tmu_tg_cal
 
   logic          [     TG_PINS-1:0] c0_written;
   logic          [     TG_PINS-1:0] sample_valid;
+  logic          [     TG_PINS-1:0] range_report;
 
   // ==========================================================================
   // Settings
@@ -207,6 +199,16 @@ module tmu_tg_cal
   // ==========================================================================
   // Vector position
   // ==========================================================================
+  always_comb begin
+    unique case (phase_q)
+      PH_C0:   phase_next = PH_C1;
+      PH_C1:   phase_next = PH_E0;
+      PH_E0:   phase_next = PH_E1;
+      PH_E1:   phase_next = PH_E2;
+      default: phase_next = PH_E3;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q  <= PH_C0;
@@ -221,7 +223,7 @@ module tmu_tg_cal
         vector_q <= '0;
         if (step_q == STEP_LAST) begin
           step_q  <= STEP_FIRST;
-          phase_q <= next_phase(phase_q);
+          phase_q <= phase_next;
         end else begin
           step_q <= step_q + 1'b1;
         end
@@ -434,6 +436,7 @@ module tmu_tg_cal
 
     assign c0_written[pin]   = (status_q[CH_C0] == CAL_WRITTEN);
     assign sample_valid[pin] = sample_i[pin].valid;
+    assign range_report[pin] = error_q.valid && (error_q.code == ERR_CAL_RANGE);
     assign cal_status_o[pin] = status_clear ? {TG_CHANS{CAL_NOT_RUN}} : status_q;
     assign cal_err_o[pin]    = error_q;
     assign cal_time_o[pin]   = time_q;
@@ -641,7 +644,7 @@ module tmu_tg_cal
   `TMU_ASSERT(a_loopback_at_issue, fixture_o == FIX_LOOPBACK && $past(fixture_o)
                                    != FIX_LOOPBACK |-> cal_issue, clk_i, rst_ni)
 
-  `TMU_COVER(c_range, cal_err_o[0].valid && cal_err_o[0].code == ERR_CAL_RANGE, clk_i, rst_ni)
+  `TMU_COVER(c_range, range_report != '0, clk_i, rst_ni)
   `TMU_COVER(c_abort_in_search, abort_i && engine_q == ENGINE_ISSUE, clk_i, rst_ni)
 
 endmodule
