@@ -361,7 +361,8 @@ differences inside the macro, so the two lanes keep no order between them.
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
 read as zero and ignore writes. ``pstrb_i`` selects the byte lanes written,
 and range checks apply to the value after the merge. A write with no strobe
-changes nothing and completes without error. PPROT is not checked. Register
+to a mapped, aligned address changes nothing and completes without error,
+whatever the register and the state. PPROT is not checked. Register
 accesses complete without wait states. Accesses to the timing memories
 complete with wait states, because they read the pin's RAM word before they
 write it back. A write takes effect in the cycle after its access phase. A
@@ -370,9 +371,9 @@ read returns the value in the cycle of its access phase.
 An access completes with PSLVERR and changes nothing in the following cases:
 
 - an address that is not mapped, or ``paddr_i[1:0]`` not zero
-- a write to a read-only register
-- a write to PERIOD, DESKEW or TIMING, or a read of TIMING, while the block is
-  not IDLE
+- a write with a strobe to a read-only register
+- a write with a strobe to PERIOD, DESKEW or TIMING, or a read of TIMING,
+  while the block is not IDLE
 - a PERIOD value below 0x0001_0000 (P < T)
 - a DESKEW value outside -256 to 255 (bits 9:8 not equal)
 - a CAL_PERIOD value outside 12 to 255, or a CAL_SAMPLES value above 4
@@ -631,7 +632,8 @@ issued in that cycle, the run ends with an underrun error in cycle i.
 After the END vector is issued, no vector is issued until the next arm and
 the block takes no vector. The run ends normally when its last result has left
 and every event has fired. The block is IDLE from the cycle after the later of
-the two, and sets IRQ_FLAGS.DONE in that cycle. The drivers keep their state.
+the two. IRQ_FLAGS.DONE reads as set from that first IDLE cycle on, and
+``irq_o`` can follow in the next cycle. The drivers keep their state.
 
 The FIFO is flushed when a run ends, normally or by an abort, and by ABORT in
 ARMED. Vectors offered after the END vector stay with the source, so a change
@@ -674,8 +676,8 @@ fire cycle. An event offered in entry cycle e is checked in the following
 order, and the first check that fails gives a timing error with its cause:
 
 1. past: its fire cycle is not later than e
-2. order: its fire cycle is not later than the fire cycle of the last event
-   taken by the channel's queue in this run
+2. order: the last event taken by the channel's queue in this run is still
+   pending and its fire cycle is not earlier than the offered one
 3. full: 4 events of the channel would still be pending in cycle e + 1
 
 An event that fails a check is not taken. Every other event offered in that
@@ -856,7 +858,7 @@ IDLE again. In the cycle after s every pin's E3 carries a driver-off event
 with code 0. The calibration ends in cycle i + P_c, where i is the issue cycle of its last
 vector (the cycle in which a further vector would issue). By then every
 return of the last step has arrived. The block is IDLE from the next cycle
-and sets IRQ_FLAGS.CAL_DONE there.
+and IRQ_FLAGS.CAL_DONE reads as set from that cycle on.
 
 11.2 Calibration vectors
 ------------------------
