@@ -377,6 +377,8 @@ An access completes with PSLVERR and changes nothing in the following cases:
 - a PERIOD value below 0x0001_0000 (P < T)
 - a DESKEW value outside -256 to 255 (bits 9:8 not equal)
 - a CAL_PERIOD value outside 12 to 255, or a CAL_SAMPLES value above 4
+- a write with a strobe to CAL_PERIOD, CAL_SAMPLES, CAL_NOM_COMPARE,
+  CAL_NOM_DRIVE or CAL_CTRL while the block is CAL_ARMED or CALIBRATING
 - a CTRL write with more than one command bit set, or a command refused in
   section 7.1
 
@@ -850,7 +852,10 @@ slices compute their events from the calibration controls instead of the
 timing sets. Six phases run in this order: C0, C1, E0, E1, E2, E3. Each phase
 is 11 search steps, and each step is N = 16·2^CAL_SAMPLES sample vectors
 followed by 2 gap vectors without events. A calibration therefore takes
-6·11·(N + 2) vectors. At N = 64 and CAL_PERIOD = 12 that is 52,272 clocks.
+6·11·(N + 2) vectors. At N = 64 and CAL_PERIOD = 12 the block is IDLE again
+52,274 clocks after the start cycle. The engine takes the calibration
+registers at the start, and writes to them are refused with PSLVERR while the
+block is CAL_ARMED or CALIBRATING.
 
 ``fixture_o`` is 1 (reference fan-out) from cycle s + 1 through the compare
 phases, 2 (loopback) from the first vector of phase E0, and 0 when the block is

@@ -738,6 +738,10 @@ class Instance:
             return 0
 
         addr = index
+        if addr in (ADDR_CAL_PERIOD, ADDR_CAL_SAMPLES, ADDR_CAL_NOM_CMP, ADDR_CAL_NOM_DRV,
+                    ADDR_CAL_CTRL) and state in (CAL_ARMED, CALIBRATING):
+            expect.err = 1
+            return 0
         if addr == ADDR_CTRL:
             return self.command(c, data & mask & 0xF, state, live, errors, expect)
         if addr == ADDR_IRQ_EN:
@@ -766,9 +770,6 @@ class Instance:
         return 0
 
     def write_cal(self, c, state, name, value):
-        if value != getattr(self, name) and state in (CAL_ARMED, CALIBRATING):
-            raise ModelError(f"cycle {c}: {name} changed while a calibration is armed or running,"
-                             " which the specification leaves open")
         self.at(c + 1, lambda _, n=name, v=value: setattr(self, n, v))
 
     def command(self, c, bits, state, live, errors, expect):
