@@ -11,7 +11,7 @@ TG_JOBS  ?= 4
 # Case measured by each target run
 TG_RATE_CASE   ?= tg_rate
 TG_EVENTS_CASE ?= tg_events
-TG_CAL_CASE    ?= tg_cal_target_1
+TG_CAL_CASES   ?= tg_cal_target_1 tg_cal_target_2 tg_cal_target_3
 
 TG_BUILD := $(BUILD)/tg
 TG_RUN   := VERILATOR=$(VERILATOR) $(PYTHON) dv/tg/run_cases.py --build $(TG_BUILD) --seed $(SEED)
@@ -21,11 +21,13 @@ TG_RUN   := VERILATOR=$(VERILATOR) $(PYTHON) dv/tg/run_cases.py --build $(TG_BUI
 test-tg:
 	$(TG_RUN) -j $(TG_JOBS) $(TG_CASES)
 
-# The figure is printed even after a failed run, and either failure fails the target
+# The figure is printed even after a failed run, and any failure fails the target
 define tg_target
 	status=0; \
-	$(TG_RUN) --timeout 3600 $(2) || status=1; \
-	$(PYTHON) dv/tg/targets.py $(1) dv/tg/tests/cases/$(2).case $(TG_BUILD)/cases/$(2).log || status=1; \
+	$(TG_RUN) -j $(TG_JOBS) --timeout 3600 $(2) || status=1; \
+	for name in $(2); do \
+	  $(PYTHON) dv/tg/targets.py $(1) dv/tg/tests/cases/$$name.case $(TG_BUILD)/cases/$$name.log || status=1; \
+	done; \
 	exit $$status
 endef
 
@@ -36,4 +38,4 @@ target-tg-events:
 	$(call tg_target,events,$(TG_EVENTS_CASE))
 
 target-tg-cal:
-	$(call tg_target,cal,$(TG_CAL_CASE))
+	$(call tg_target,cal,$(TG_CAL_CASES))
