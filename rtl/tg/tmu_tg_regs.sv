@@ -470,8 +470,7 @@ module tmu_tg_regs
     period_wr_o.value = period_merged;
   end
 
-  // Channel and value are zero without a write, as the pin slice merges this
-  // port with the calibration writes
+  // Deskew writes, all fields zero without a write
   always_comb begin
     deskew_wr_o = '0;
     for (int pin = 0; pin < TG_PINS; pin++) begin
