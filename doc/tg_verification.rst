@@ -742,6 +742,9 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_cal_two_instances``
      - two instances calibrated together, the reference driven by instance 0
        only, started by ``start_i`` (section 11.1)
+   * - ``tg_cal_registers_busy``
+     - calibration register writes refused in CAL_ARMED and CALIBRATING, a
+       write without strobes accepted (sections 6.1, 11.1)
    * - ``tg_cal_abort``
      - calibration aborted in the C1 search, then a run (sections 10.2, 11.3)
    * - ``tg_cal_run``

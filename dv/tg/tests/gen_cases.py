@@ -1718,6 +1718,34 @@ def case_cal_two_instances():
     return case
 
 
+def case_cal_registers_busy():
+    case = Case("tg_cal_registers_busy", ["Calibration register writes refused in CAL_ARMED and CALIBRATING, a write "
+                                          "without strobes accepted, the values kept."], seed=22)
+    random_skews(case, 0, seeded_rng("tg_cal_registers_busy"))
+    registers = [(CAL_PERIOD, 20), (CAL_SAMPLES, 1), (CAL_NOM_CMP, 0x0300), (CAL_NOM_DRV, 0x0500), (CAL_CTRL, 0)]
+    case.cal_setup(0, 12, 0, 0x0540, 0x0680, ref=True)
+    for addr, data in registers:
+        case.write(0, addr, data)
+        case.read(0, addr)
+    case.write(0, CAL_PERIOD, 40, strb=0x0)
+    case.read(0, STATUS)
+    begin = case.start_by_write(0, gap=0)
+    middle = begin + 3000
+    for addr, data in registers:
+        case.write(0, addr, data, at=middle)
+        case.read(0, addr)
+        middle = None
+    case.write(0, CAL_CTRL, 0, strb=0x0)
+    case.read(0, STATUS)
+    end = begin + Case.cal_length(12, 0) + 2
+    case.cal_readback(0, at=end + 10)
+    for addr, data in registers:
+        case.read(0, addr)
+        case.write(0, addr, data)
+        case.read(0, addr)
+    return case
+
+
 def case_cal_abort():
     case = Case("tg_cal_abort", ["Calibration aborted in the middle of the C1 search, then a run with the deskews "
                                  "written so far."], seed=18, jitter=2000)
@@ -1873,6 +1901,7 @@ CASES = [
     case_cal_c0_fail,
     case_cal_jitter_edge,
     case_cal_two_instances,
+    case_cal_registers_busy,
     case_cal_abort,
     case_cal_run,
     lambda: case_cal_target(1),
