@@ -1475,7 +1475,7 @@ def case_err_rob():
     return case
 
 
-def compare_vectors(count, window_pins=()):
+def compare_vectors(count):
     vectors = []
     for index in range(count):
         codes = [(CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
@@ -1824,8 +1824,7 @@ def case_rate():
     for index in range(count):
         codes = [(D0, D1)[(index >> pin) & 1] for pin in range(4)]
         codes += [(CL, CH, CM)[(index + pin) % 3] for pin in range(4, PINS)]
-        vectors.append((index % 3 == 2, codes, index == count - 1))
-    vectors = [(int(tset), codes, end) for tset, codes, end in vectors]
+        vectors.append((int(index % 3 == 2), codes, index == count - 1))
     case.arm(0, vectors)
     start = start_together(case, [0])
     tracker = case.plan(0, start, vectors)
