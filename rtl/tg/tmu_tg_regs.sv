@@ -97,6 +97,9 @@ module tmu_tg_regs
       (1 << SEL_FIRST_FAIL) | (1 << SEL_FIRST_FAIL_V) | (1 << SEL_CAL_STATUS));
   localparam logic [SEL_W-1:0] TABLES = SEL_W'(
       (1 << SEL_PERIOD) | (1 << SEL_DESKEW) | (1 << SEL_TIMING));
+  localparam logic [SEL_W-1:0] CAL_REGS = SEL_W'(
+      (1 << SEL_CAL_PERIOD) | (1 << SEL_CAL_SAMPLES) | (1 << SEL_CAL_NOM_CMP) |
+      (1 << SEL_CAL_NOM_DRV) | (1 << SEL_CAL_CTRL));
 
   // Address regions
   localparam int unsigned DESKEW_PIN_STRIDE = 32;
@@ -220,6 +223,7 @@ module tmu_tg_regs
   logic                                            strobed_write;
   logic            [APB_DATA_W-1:0]                lanes;
   logic                                            idle;
+  logic                                            cal_busy;
   logic                                            address_error;
   logic                                            read_only_error;
   logic                                            busy_error;
@@ -353,6 +357,7 @@ module tmu_tg_regs
   assign access        = psel_i && penable_i && pready_q;
   assign strobed_write = pwrite_i && (pstrb_i != '0);
   assign idle          = (state_i == ST_IDLE);
+  assign cal_busy      = (state_i == ST_CAL_ARMED) || (state_i == ST_CALIBRATING);
 
   always_comb begin
     for (int lane = 0; lane < STRB_W; lane++) begin
@@ -409,12 +414,13 @@ module tmu_tg_regs
     end
   end
 
-  // A write with no strobe changes nothing and never fails, whatever the
-  // address, the register or the state.
-  assign address_error   = (sel_q == '0) && (!pwrite_i || strobed_write);
+  // A write with no strobe to a mapped address changes nothing and never
+  // fails, whatever the register and the state.
+  assign address_error   = (sel_q == '0);
   assign read_only_error = strobed_write && ((sel_q & READ_ONLY) != '0);
-  assign busy_error      = !idle && ((strobed_write && ((sel_q & TABLES) != '0)) ||
-                                     (!pwrite_i && sel_q[SEL_TIMING]));
+  assign busy_error      = (!idle && ((strobed_write && ((sel_q & TABLES) != '0)) ||
+                                      (!pwrite_i && sel_q[SEL_TIMING]))) ||
+                           (cal_busy && strobed_write && ((sel_q & CAL_REGS) != '0));
 
   always_comb begin
     value_error = 1'b0;
@@ -847,6 +853,7 @@ module tmu_tg_regs
   `TMU_ASSERT(a_deskew_idle, (write_sel[SEL_DESKEW] && strobed_write) |-> idle, clk_i, rst_ni)
 
   // Register invariants
+  `TMU_ASSERT(a_cal_regs_held, cal_busy |=> $stable(cal_cfg_o), clk_i, rst_ni)
   `TMU_ASSERT(a_cal_period_range, cal_period_q >= CAL_PERIOD_W'(CAL_PERIOD_MIN), clk_i, rst_ni)
   `TMU_ASSERT(a_cal_samples_range, cal_samples_q <= CAL_SAMPLES_W'(CAL_SAMPLES_MAX), clk_i, rst_ni)
   `TMU_ASSERT(a_err_code_known, err_q.code <= ERR_CAL_RANGE, clk_i, rst_ni)
