@@ -74,6 +74,41 @@ module tb_tg_pin;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // One event queue alone, for the checks that the pin slice cannot reach
+  localparam int QUEUE_TAG_W = 4;
+
+  logic                   queue_flush;
+  logic                   queue_offer_valid;
+  logic [CYCLE_W-1:0]     queue_offer_cycle;
+  logic [CODE_W-1:0]      queue_offer_code;
+  logic [ACTION_W-1:0]    queue_offer_action;
+  logic [QUEUE_TAG_W-1:0] queue_offer_tag;
+  logic                   queue_offer_error;
+  logic [3:0]             queue_offer_cause;
+  tg_event_t              queue_event;
+  logic [QUEUE_TAG_W-1:0] queue_event_tag;
+  logic                   queue_empty;
+
+  tmu_tg_event_queue #(
+    .DEPTH (EVQ_DEPTH),
+    .TAG_W (QUEUE_TAG_W)
+  ) u_queue (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .flush_i        (queue_flush),
+    .now_i          (now),
+    .offer_valid_i  (queue_offer_valid),
+    .offer_cycle_i  (queue_offer_cycle),
+    .offer_code_i   (queue_offer_code),
+    .offer_action_i (queue_offer_action),
+    .offer_tag_i    (queue_offer_tag),
+    .offer_error_o  (queue_offer_error),
+    .offer_cause_o  (queue_offer_cause),
+    .event_o        (queue_event),
+    .event_tag_o    (queue_event_tag),
+    .empty_o        (queue_empty)
+  );
+
   // ==========================================================================
   // Reference model state
   // ==========================================================================
@@ -138,6 +173,25 @@ module tb_tg_pin;
   longint        issue_log     [$];
   longint        last_abort;
   longint        abort_cycle;
+
+  // Lone queue
+  typedef struct {
+    longint fire;
+    int     code;
+    int     action;
+    int     tag;
+  } queued_t;
+
+  bit            queue_test_on;
+  queued_t       queue_pending [$];
+  queued_t       queue_out     [longint];
+  bit            queue_has_last;
+  longint        queue_last;
+  int            queue_expect_error;
+  int            queue_expect_cause;
+  int            queue_checked;
+  int            queue_cause_seen [3];
+  int            queue_bypass_seen;
 
   // ==========================================================================
   // Stimulus state, driven in the current cycle
@@ -552,6 +606,8 @@ module tb_tg_pin;
     event_exp_t exp;
     tg_outcome_t out_exp;
 
+    queue_check_event();
+
     for (int chan = 0; chan < CHANS; chan++) begin
       if (exp_event[chan].exists(cyc)) begin
         exp = exp_event[chan][cyc];
@@ -614,7 +670,8 @@ module tb_tg_pin;
   // ==========================================================================
   // Cycle driver
   // ==========================================================================
-  task automatic tick();
+  // Checks and inputs of cycle cyc, run once a cycle at the falling edge
+  task automatic cycle_work();
     tg_return_t [TG_LANES-1:0] drive_returns;
 
     if (!in_reset) begin
@@ -656,8 +713,11 @@ module tb_tg_pin;
       cal_active = issue_vec.active;
     end
 
+    queue_cycle();
+
     // Idle, spec: no event pending and no vector of the pin in the pipeline
     #1;
+    queue_check_offer();
     if (!in_reset && abort_cycle != cyc) begin
       idle_checked++;
       if (idle !== !(pipeline_busy(cyc) || events_pending_after(cyc))) begin
@@ -669,13 +729,30 @@ module tb_tg_pin;
     drivers_off_now = 1'b0;
     reg_deskew_drv  = '0;
     cal_deskew_drv  = '0;
+  endtask
 
-    @(negedge clk);
-    cyc++;
-    if (cyc > WATCHDOG) begin
-      $display("FAIL watchdog after %0d cycles", cyc);
-      $fatal(1, "watchdog");
+  initial begin
+    forever begin
+      @(negedge clk);
+      cycle_work();
     end
+  end
+
+  // The stimulus runs just after the rising edge, with the outputs of the new cycle
+  initial begin
+    forever begin
+      @(posedge clk);
+      cyc++;
+      if (cyc > WATCHDOG) begin
+        $display("FAIL watchdog after %0d cycles", cyc);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
   endtask
 
   // ==========================================================================
@@ -1032,6 +1109,129 @@ module tb_tg_pin;
   endtask
 
   // ==========================================================================
+  // Lone event queue, spec section 8.2
+  // ==========================================================================
+  function automatic void queue_check_event();
+    queued_t exp;
+    if (queue_out.exists(cyc)) begin
+      exp = queue_out[cyc];
+      queue_out.delete(cyc);
+      queue_checked++;
+      if (!queue_event.valid || int'(queue_event.code) != exp.code
+          || int'(queue_event.action) != exp.action || int'(queue_event_tag) != exp.tag) begin
+        fail($sformatf("lone queue event %p tag %0d, expected %p", queue_event, queue_event_tag, exp));
+      end
+    end else if (queue_event.valid) begin
+      fail($sformatf("lone queue unexpected event %p", queue_event));
+    end
+  endfunction
+
+  // Inputs and model of cycle cyc
+  function automatic void queue_cycle();
+    queued_t offer;
+    int      count;
+    longint  keys[$];
+
+    queue_flush        = 1'b0;
+    queue_offer_valid  = 1'b0;
+    queue_expect_error = 0;
+    queue_expect_cause = -1;
+    if (!queue_test_on) begin
+      queue_offer_cycle  = '0;
+      queue_offer_code   = '0;
+      queue_offer_action = '0;
+      queue_offer_tag    = '0;
+      return;
+    end
+
+    // Mostly in order after the last event, so that the queue fills
+    if (queue_has_last && queue_last > cyc && $urandom_range(1, 0) == 0) begin
+      offer.fire = queue_last + rand_range(1, 3);
+    end else begin
+      offer.fire = cyc + rand_range(-3, 9);
+    end
+    offer.code   = int'($urandom_range(255, 0));
+    offer.action = int'($urandom_range(2, 0));
+    offer.tag    = int'($urandom_range(15, 0));
+    queue_offer_valid  = ($urandom_range(9, 0) < 6);
+    queue_flush        = ($urandom_range(63, 0) == 0);
+    queue_offer_cycle  = CYCLE_W'(offer.fire + NOW_BASE);
+    queue_offer_code   = CODE_W'(offer.code);
+    queue_offer_action = ACTION_W'(offer.action);
+    queue_offer_tag    = QUEUE_TAG_W'(offer.tag);
+
+    // Checks in their order
+    count = 0;
+    foreach (queue_pending[k]) begin
+      if (queue_pending[k].fire >= cyc + 1) count++;
+    end
+    if (offer.fire <= cyc) begin
+      queue_expect_cause = int'(CAUSE_PAST);
+    end else if (queue_has_last && offer.fire <= queue_last) begin
+      queue_expect_cause = int'(CAUSE_ORDER);
+    end else if (count >= EVQ_DEPTH) begin
+      queue_expect_cause = int'(CAUSE_FULL);
+    end
+    queue_expect_error = queue_offer_valid && (queue_expect_cause >= 0);
+
+    if (queue_flush) begin
+      queue_pending.delete();
+      queue_has_last = 1'b0;
+      foreach (queue_out[cycle]) begin
+        if (cycle > cyc) keys.push_back(cycle);
+      end
+      foreach (keys[k]) queue_out.delete(keys[k]);
+    end else if (queue_offer_valid && queue_expect_cause < 0) begin
+      queue_pending.push_back(offer);
+      queue_has_last = 1'b1;
+      queue_last     = offer.fire;
+      queue_out[offer.fire] = offer;
+      if (offer.fire == cyc + 1) queue_bypass_seen++;
+    end
+    while (queue_pending.size() != 0 && queue_pending[0].fire <= cyc) begin
+      void'(queue_pending.pop_front());
+    end
+  endfunction
+
+  function automatic void queue_check_offer();
+    bit pending_after;
+    if (!queue_test_on) return;
+    if (queue_offer_error !== 1'(queue_expect_error)) begin
+      fail($sformatf("lone queue offer error %b, expected %0d", queue_offer_error, queue_expect_error));
+    end
+    if (queue_expect_error) begin
+      queue_cause_seen[queue_expect_cause]++;
+      if (int'(queue_offer_cause) != queue_expect_cause) begin
+        fail($sformatf("lone queue cause %0d, expected %0d", queue_offer_cause, queue_expect_cause));
+      end
+    end
+    pending_after = 1'b0;
+    foreach (queue_pending[k]) begin
+      if (queue_pending[k].fire > cyc) pending_after = 1'b1;
+    end
+    if (queue_flush && !queue_empty) begin
+      fail("lone queue not empty in a flush cycle");
+    end
+    if (!queue_flush && !queue_offer_valid && queue_empty != !pending_after) begin
+      fail($sformatf("lone queue empty %b, expected %b", queue_empty, !pending_after));
+    end
+    if (queue_empty && pending_after) begin
+      fail("lone queue empty with an event pending");
+    end
+  endfunction
+
+  task automatic test_queue_alone(int cycles);
+    queue_pending.delete();
+    queue_out.delete();
+    queue_has_last = 1'b0;
+    queue_test_on  = 1'b1;
+    repeat (cycles) tick();
+    queue_test_on = 1'b0;
+    repeat (12) tick();
+    if (queue_out.num() != 0) fail("lone queue events left over");
+  endtask
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   task automatic test_table();
@@ -1062,13 +1262,13 @@ module tb_tg_pin;
     // P = T, every vector, SBC format and window compares among them
     program_shared(0, 4, ONE_T, ONE_T, 50, 4'b1111);
     random_deskews(256);
-    cfg = plain_cfg(0, 4, 600);
+    cfg = plain_cfg(0, 4, 3000);
     run(cfg);
     runs_at_t++;
     // All SBC or all window at P = T
     program_shared(4, 2, ONE_T, ONE_T, 100, 4'b1000);
     random_deskews(256);
-    cfg = plain_cfg(4, 2, 400);
+    cfg = plain_cfg(4, 2, 2000);
     run(cfg);
     runs_at_t++;
   endtask
@@ -1103,16 +1303,18 @@ module tb_tg_pin;
     end
   endtask
 
-  task automatic test_queue_full();
+  task automatic test_queue_full(int runs);
     run_cfg_t cfg;
     longint offsets[CHANS];
     // Offsets far beyond P = T keep more than four events pending
-    for (int chan = 0; chan < CHANS; chan++) offsets[chan] = rand_range(5 * 256, 9 * 256);
-    offsets[CH_C1] = offsets[CH_C0] + 10;
-    program_set(24, ONE_T, offsets, int'($urandom_range(3, 0)), 1'($urandom));
-    random_deskews(256);
-    cfg = plain_cfg(24, 1, 60);
-    run(cfg);
+    for (int k = 0; k < runs; k++) begin
+      for (int chan = 0; chan < CHANS; chan++) offsets[chan] = rand_range(5 * 256, 9 * 256);
+      offsets[CH_C1] = offsets[CH_C0] + 10;
+      program_set(24, ONE_T, offsets, int'($urandom_range(3, 0)), 1'($urandom));
+      random_deskews(256);
+      cfg = plain_cfg(24, 1, 60);
+      run(cfg);
+    end
   endtask
 
   task automatic test_window_error();
@@ -1214,17 +1416,19 @@ module tb_tg_pin;
     cal_nom_drive_drv = 6 * 256;
     last_abort  = -100;
     abort_cycle = -1;
-    @(negedge clk);
+    queue_test_on = 1'b0;
+    tick();
     apply_reset();
 
+    test_queue_alone(4000);
     test_table();
     test_legal_full_rate();
-    test_legal_mixed(12);
+    test_legal_mixed(30);
     test_long_period();
-    test_entry_errors(25);
-    test_queue_full();
+    test_entry_errors(60);
+    test_queue_full(4);
     test_window_error();
-    test_macro_errors(8);
+    test_macro_errors(16);
     test_calibration();
     test_reset_in_run();
 
@@ -1233,17 +1437,32 @@ module tb_tg_pin;
     $display("tb_tg_pin: timing errors by cause %0d %0d %0d %0d, macro errors by cause %0d %0d",
              cause_seen[0], cause_seen[1], cause_seen[2], cause_seen[3], macro_cause_seen[0],
              macro_cause_seen[1]);
+    $display("tb_tg_pin: lone queue %0d events, %0d bypassed, offer errors by cause %0d %0d %0d",
+             queue_checked, queue_bypass_seen, queue_cause_seen[0], queue_cause_seen[1],
+             queue_cause_seen[2]);
     $display("tb_tg_pin: drive vectors by format %0d %0d %0d %0d, windows %0d, runs at P = T %0d",
              formats_seen[0], formats_seen[1], formats_seen[2], formats_seen[3], windows_seen,
              runs_at_t);
 
     // Every kind of check must have run
     if (events_checked < 1000 || outcomes_checked < 200 || samples_checked < 50
-        || table_checked < 100 || cause_seen[1] == 0 || cause_seen[2] == 0 || cause_seen[3] == 0
-        || macro_cause_seen[0] == 0 || macro_cause_seen[1] == 0 || windows_seen == 0
-        || formats_seen[0] == 0 || formats_seen[1] == 0 || formats_seen[2] == 0
-        || formats_seen[3] == 0) begin
-      fail("a class of checks did not run");
+        || table_checked < 100 || windows_seen == 0) begin
+      fail("too few events, outcomes, samples, table accesses or windows checked");
+    end
+    for (int cause = int'(CAUSE_ORDER); cause <= int'(CAUSE_WINDOW); cause++) begin
+      if (cause_seen[cause] == 0) fail($sformatf("no timing error of cause %0d checked", cause));
+    end
+    for (int cause = 0; cause < 2; cause++) begin
+      if (macro_cause_seen[cause] == 0) fail($sformatf("no macro error of cause %0d checked", cause));
+    end
+    for (int format = 0; format < 4; format++) begin
+      if (formats_seen[format] == 0) fail($sformatf("format %0d not driven", format));
+    end
+    for (int cause = 0; cause < 3; cause++) begin
+      if (queue_cause_seen[cause] == 0) fail($sformatf("lone queue cause %0d not checked", cause));
+    end
+    if (queue_checked < 500 || queue_bypass_seen == 0) begin
+      fail("too few lone queue events or no bypass checked");
     end
     for (int phase = 0; phase < CAL_PHASES; phase++) begin
       if (phases_seen[phase] == 0) fail($sformatf("calibration phase %0d not run", phase));
