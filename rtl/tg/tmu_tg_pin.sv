@@ -47,11 +47,11 @@ module tmu_tg_pin
   // ==========================================================================
   // Types
   // ==========================================================================
-  localparam logic [PIN_W-1:0] PIN_ID      = PIN_W'(PIN);
-  localparam int unsigned      FORMAT_W    = $bits(format_e);
-  localparam int unsigned      CONFIG_W    = FORMAT_W + 1;
+  localparam logic [PIN_W-1:0] PIN_ID       = PIN_W'(PIN);
+  localparam int unsigned      FORMAT_W     = $bits(format_e);
+  localparam int unsigned      CONFIG_W     = FORMAT_W + 1;
   localparam int unsigned      WORD_FIELD_W = OFFSET_W;
-  localparam int unsigned      CONFIG_WORD = TG_CHANS;
+  localparam int unsigned      CONFIG_WORD  = TG_CHANS;
 
   // One timing set of the pin, word s of the timing memory
   typedef struct packed {
@@ -538,11 +538,12 @@ module tmu_tg_pin
     end
   end
 
+  // The E3 queue is flushed with drivers_off_i and its output reads all zero
+  // in the next cycle, so one OR gate after the flops adds the driver-off event.
   always_comb begin
-    event_o = queue_event;
-    if (drivers_off_q) begin
-      event_o[CH_E3] = '{valid: 1'b1, code: '0, action: ACT_OFF};
-    end
+    event_o               = queue_event;
+    event_o[CH_E3].valid  = queue_event[CH_E3].valid || drivers_off_q;
+    event_o[CH_E3].action = queue_event[CH_E3].action | (drivers_off_q ? ACT_OFF : '0);
   end
 
   assign idle_o = !vector_q.valid && !sum_q.valid && !entry_q.valid && (&queue_empty);
@@ -553,7 +554,8 @@ module tmu_tg_pin
   tg_error_t timing_err_q;
   tg_error_t timing_err_d;
 
-  // First failing channel, one cause per channel
+  // First failing channel, one cause per channel. A closing that passes the
+  // queue checks reads CAUSE_WINDOW from its queue.
   always_comb begin
     timing_err_d = '0;
     for (int chan = TG_CHANS - 1; chan >= 0; chan--) begin
