@@ -360,7 +360,8 @@ differences inside the macro, so the two lanes keep no order between them.
 
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
 read as zero and ignore writes. ``pstrb_i`` selects the byte lanes written,
-and range checks apply to the value after the merge. A write with no strobe
+and range checks apply to the field after the merge, so a reserved bit never
+makes a value out of range. A write with no strobe
 to a mapped, aligned address changes nothing and completes without error,
 whatever the register and the state. PPROT is not checked. Register
 accesses complete without wait states. Accesses to the timing memories

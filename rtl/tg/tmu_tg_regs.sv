@@ -244,8 +244,8 @@ module tmu_tg_regs
   logic            [APB_DATA_W-1:0]                period_merged;
   logic            [APB_DATA_W-1:0]                deskew_current;
   logic            [APB_DATA_W-1:0]                deskew_merged;
-  logic            [APB_DATA_W-1:0]                cal_period_merged;
-  logic            [APB_DATA_W-1:0]                cal_samples_merged;
+  logic            [CAL_PERIOD_W-1:0]              cal_period_merged;
+  logic            [CAL_SAMPLES_W-1:0]             cal_samples_merged;
   logic            [OFFSET_W-1:0]                  cal_nom_cmp_merged;
   logic            [OFFSET_W-1:0]                  cal_nom_drv_merged;
   logic            [TG_PINS-1:0]                   deskew_valid;
@@ -386,17 +386,16 @@ module tmu_tg_regs
   // Merged write values
   assign period_merged      = merge(period_rd_data_i, pwdata_i, lanes);
   assign deskew_merged      = merge(deskew_current, pwdata_i, lanes);
-  assign cal_period_merged  = merge(APB_DATA_W'(cal_period_q), pwdata_i, lanes);
-  assign cal_samples_merged = merge(APB_DATA_W'(cal_samples_q), pwdata_i, lanes);
+  assign cal_period_merged  = CAL_PERIOD_W'(merge(APB_DATA_W'(cal_period_q), pwdata_i, lanes));
+  assign cal_samples_merged = CAL_SAMPLES_W'(merge(APB_DATA_W'(cal_samples_q), pwdata_i, lanes));
   assign cal_nom_cmp_merged = OFFSET_W'(merge(APB_DATA_W'(cal_nom_cmp_q), pwdata_i, lanes));
   assign cal_nom_drv_merged = OFFSET_W'(merge(APB_DATA_W'(cal_nom_drv_q), pwdata_i, lanes));
 
   // Range checks
   assign period_error      = (period_merged < PERIOD_MIN);
   assign deskew_error      = (deskew_merged[DESKEW_W-1] != deskew_merged[DESKEW_W-2]);
-  assign cal_period_error  = (cal_period_merged < APB_DATA_W'(CAL_PERIOD_MIN)) ||
-                             (cal_period_merged > APB_DATA_W'({CAL_PERIOD_W{1'b1}}));
-  assign cal_samples_error = (cal_samples_merged > APB_DATA_W'(CAL_SAMPLES_MAX));
+  assign cal_period_error  = (cal_period_merged < CAL_PERIOD_W'(CAL_PERIOD_MIN));
+  assign cal_samples_error = (cal_samples_merged > CAL_SAMPLES_W'(CAL_SAMPLES_MAX));
 
   // Commands
   assign cmd_bits = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
@@ -511,10 +510,10 @@ module tmu_tg_regs
     cal_nom_drv_d = cal_nom_drv_q;
     ref_enable_d  = ref_enable_q;
     if (write_sel[SEL_CAL_PERIOD]) begin
-      cal_period_d = cal_period_merged[CAL_PERIOD_W-1:0];
+      cal_period_d = cal_period_merged;
     end
     if (write_sel[SEL_CAL_SAMPLES]) begin
-      cal_samples_d = cal_samples_merged[CAL_SAMPLES_W-1:0];
+      cal_samples_d = cal_samples_merged;
     end
     if (write_sel[SEL_CAL_NOM_CMP]) begin
       cal_nom_cmp_d = cal_nom_cmp_merged;

@@ -750,13 +750,13 @@ class Instance:
         elif addr == ADDR_IRQ_FLAGS:
             self.flag_clear = data & mask & 0xFF
         elif addr == ADDR_CAL_PERIOD:
-            value = merged(self.cal_period)
-            if not 12 <= value <= 255:
+            value = merged(self.cal_period) & 0xFF
+            if value < 12:
                 expect.err = 1
                 return 0
             self.write_cal(c, state, "cal_period", value)
         elif addr == ADDR_CAL_SAMPLES:
-            value = merged(self.cal_samples)
+            value = merged(self.cal_samples) & 0x7
             if value > 4:
                 expect.err = 1
                 return 0
