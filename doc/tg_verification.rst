@@ -760,3 +760,137 @@ numbers refer to the Timing Generator Interface Specification.
      - skews over ±1.5 ns, 2 ps RMS jitter, N = 64, CAL_PERIOD 12, then a run
        at P = T with every edge programmed to 0.5 T after its vector start,
        except the C0 window openings. Measured by ``target-tg-cal``
+
+8.1 Random Stress
+-----------------
+
+The stress cases ``tg_stress_<n>`` are written by ``dv/tg/tests/gen_stress.py``
+from seed n. Each case drives both instances for 30,000 to 60,000 cycles with
+random episodes, generated in turn for the instance that is furthest behind.
+The stress covers the following stimulus:
+
+- runs of 4 to 400 vectors over 3 to 12 random timing sets, with periods of
+  T, just above T, up to 8 T, up to 120 T and, on END vectors only, up to the
+  largest period
+- offsets below P, at 0 and P - 1 step, and a few beyond P, random formats,
+  window or strobe mode per pin and deskews with -256 and 255 drawn often
+- starts by CTRL, by ``start_i`` and by both in one cycle, a run or a
+  calibration of one instance started by the pulse of the other, and
+  ``start_i`` pulses while no instance is armed
+- source stalls, a vector offered up to two cycles after its last cycle in
+  time, runs without an END vector and vectors offered after the END vector
+- ABORT in ARMED, in the cycle of ``start_i``, in RUNNING, around the last
+  result and again in the first DRAINING cycle
+- resets in mid-run and mid-calibration, each followed by an access set up
+  between one cycle before and two cycles after the rise of ``rst_ni``
+- dropped and spurious returns, including spurious returns in place of a due
+  one
+- calibrations with random CAL_PERIOD, CAL_SAMPLES, nominal times, skews and
+  REF_ENABLE, aborts around a search decision and in the last cycles, each
+  usually followed by a run on the new deskews
+- register traffic at random times: reads of every register, writes with
+  random strobes to read-only, unmapped and unaligned addresses, range
+  errors, refused commands and table writes outside IDLE
+
+The generator steers its runs with its own copy of the timing rules. A clean
+run has no intended timing error, a one-wild run has one vector drawn without
+the check and a wild run has none checked, so timing errors fall at random
+points. The model decides every outcome. Three rules keep every case
+predictable:
+
+- every timing set that a vector can name is written in full before the
+  first arm, and later writes to it keep it defined
+- no timing memory access is placed where it could still wait for its
+  completion when a reset begins
+- every run is followed by ARM and ABORT pairs that flush what the run left
+  with the source, so the next run starts on its own vectors
+
+``python3 dv/tg/tests/gen_stress.py`` writes the committed cases and
+``--check`` compares them with the generator. ``--seed S --count N`` writes
+seeds S to S + N - 1 into ``build/tg/stress``, and ``--run`` passes them to
+``dv/tg/run_cases.py`` with ``-j`` simulations in parallel.
+
+The committed cases are listed in the following table with the stimulus that
+the generator planned. Aborts count those of runs and calibrations, and faults
+count dropped and spurious returns.
+
+.. list-table:: Stress cases
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Runs (wild)
+     - Calibrations
+     - Aborts
+     - Resets
+     - Faults
+   * - ``tg_stress_1``
+     - 50,770
+     - 120 (53)
+     - 2
+     - 37
+     - 10
+     - 34
+   * - ``tg_stress_2``
+     - 44,834
+     - 72 (25)
+     - 2
+     - 31
+     - 7
+     - 24
+   * - ``tg_stress_3``
+     - 58,114
+     - 110 (45)
+     - 2
+     - 38
+     - 13
+     - 28
+   * - ``tg_stress_4``
+     - 32,210
+     - 51 (19)
+     - 2
+     - 24
+     - 4
+     - 12
+   * - ``tg_stress_5``
+     - 57,229
+     - 167 (72)
+     - 2
+     - 61
+     - 13
+     - 41
+   * - ``tg_stress_6``
+     - 47,064
+     - 62 (15)
+     - 2
+     - 19
+     - 7
+     - 20
+   * - ``tg_stress_7``
+     - 39,446
+     - 27 (11)
+     - 2
+     - 9
+     - 3
+     - 4
+   * - ``tg_stress_8``
+     - 46,450
+     - 144 (59)
+     - 2
+     - 42
+     - 18
+     - 39
+   * - ``tg_stress_9``
+     - 47,518
+     - 117 (45)
+     - 2
+     - 33
+     - 14
+     - 29
+   * - ``tg_stress_10``
+     - 60,321
+     - 73 (25)
+     - 2
+     - 16
+     - 10
+     - 20
