@@ -777,10 +777,12 @@ The stress covers the following stimulus:
 - starts by CTRL, by ``start_i`` and by both in one cycle, a run or a
   calibration of one instance started by the pulse of the other, and
   ``start_i`` pulses while no instance is armed
-- source stalls, a vector offered up to two cycles after its last cycle in
-  time, runs without an END vector and vectors offered after the END vector
-- ABORT in ARMED, in the cycle of ``start_i``, in RUNNING, around the last
-  result and again in the first DRAINING cycle
+- source stalls, one vector offered in its last cycle in time or up to five
+  cycles later, runs without an END vector and vectors offered after the END
+  vector
+- ABORT in ARMED, in the cycle of ``start_i``, in RUNNING, from the issue of
+  the last vector to four cycles after the run, and again in the first
+  DRAINING cycle
 - resets in mid-run and mid-calibration, each followed by an access set up
   between one cycle before and two cycles after the rise of ``rst_ni``
 - dropped and spurious returns, including spurious returns in place of a due
@@ -795,15 +797,13 @@ The stress covers the following stimulus:
 The generator steers its runs with its own copy of the timing rules. A clean
 run has no intended timing error, a one-wild run has one vector drawn without
 the check and a wild run has none checked, so timing errors fall at random
-points. The model decides every outcome. Three rules keep every case
-predictable:
-
-- every timing set that a vector can name is written in full before the
-  first arm, and later writes to it keep it defined
-- no timing memory access is placed where it could still wait for its
-  completion when a reset begins
-- every run is followed by ARM and ABORT pairs that flush what the run left
-  with the source, so the next run starts on its own vectors
+points. The model decides every outcome. Every timing set that a vector can
+name is written in full before the first arm, and later writes keep it
+defined, so the model can predict every vector. Every run is followed by ARM
+and ABORT pairs that flush what the run left with the source, so the next run
+starts on its own vectors. The stress places no timing memory access across a
+reset, and it does not cover runs long enough to wrap the fire cycle
+comparison.
 
 ``python3 dv/tg/tests/gen_stress.py`` writes the committed cases and
 ``--check`` compares them with the generator. ``--seed S --count N`` writes

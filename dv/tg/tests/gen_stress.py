@@ -165,7 +165,7 @@ class Stress(Case):
                 continue
             cost = TABLE_COST if addr >= TIMING else REG_COST
             begin = max(cycle, self.busy[inst])
-            later = [fixed for fixed in fixed_cycles if fixed >= cycle]
+            later = [mark for mark in fixed_cycles if mark >= cycle]
             if later and begin + cost > later[0]:
                 continue
             if quiet is not None:
