@@ -382,6 +382,44 @@ def probe_errors_one_cycle():
     return case
 
 
+def probe_rob_timing_tie():
+    case = Probe("tg_probe_rob_timing_tie", [
+        "A reorder buffer error (code 2, pin 0, channel 0, cause 4) and an order error of pin 0 detected in",
+        "the same cycle: on E0 (channel 0, cause 1) the order error is recorded (instance 0), on E1",
+        "(channel 1) the reorder buffer error is recorded (instance 1)."])
+    vectors = [(1, [CH] + [KEEP] * 7, False)]
+    vectors += [(0, [KEEP, (D0, D1)[index % 2], KEEP, MASK, KEEP, KEEP, KEEP, KEEP], False)
+                for index in range(27)]
+    vectors += [(2, [D1, KEEP, KEEP, KEEP, KEEP, KEEP, KEEP, KEEP], False),
+                (3, [D0, KEEP, KEEP, KEEP, KEEP, KEEP, KEEP, KEEP], False)]
+    vectors += [(0, all_pins(KEEP), index == 9) for index in range(10)]
+    for inst, chan in ((0, E0), (1, E1)):
+        fmt = SBC if chan == E0 else NRZ
+        early = [0, 10, 20, 10, 60, 200]
+        late = [0, 10, 20, 10, 60, 200]
+        early[chan] = steps(Fraction(3, 2))
+        late[chan] = 0
+        case.program_set(inst, 0, uniform_set(ONE, [0, 20, 40, 10, 60, 200], NRZ))
+        case.program_set(inst, 1, uniform_set(ONE, [0, 20, 40, 10, steps(17), steps(17) + 1], NRZ))
+        case.program_set(inst, 2, uniform_set(ONE, early, fmt))
+        case.program_set(inst, 3, uniform_set(ONE, late, fmt))
+        case.arm(inst, vectors)
+        constant_devices(case, inst, {0: HIGH})
+    start = start_together(case, [0, 1])
+    for inst, chan in ((0, E0), (1, E1)):
+        tracker = Tracker(case.tables[inst], start, case.driver[inst])
+        for tset, codes, end in vectors:
+            tracker.add(tset, codes, end, legal=False)
+        order = tracker.vectors[29]
+        if ("order", 0, chan) not in order["problems"] or order["issue"] + gen.ENTRY_LAT != start + 33:
+            raise ValueError(f"{case.name}: vector 29 of instance {inst} is not an order error in cycle "
+                             f"{start + 33}: {order['problems']} issued {order['issue']}")
+        if any(v["problems"] for v in tracker.vectors[:29] if v["problems"] != ["rob"]):
+            raise ValueError(f"{case.name}: an earlier vector of instance {inst} already fails")
+        read_state(case, inst, at=start + 200)
+    return case
+
+
 # ============================================================================
 # Time arithmetic
 # ============================================================================
@@ -574,6 +612,84 @@ def probe_cal_reset():
     return case
 
 
+def probe_cal_macro():
+    case = Probe("tg_probe_cal_macro", [
+        "Macro errors in a calibration: a withheld C1 sample return of vector 201 on pin 2 (cause 1,",
+        "ERR_VECTOR 201, instance 0) and a return on lane 1 of pin 5 in the E0 search, where none is",
+        "due (cause 0, ERR_VECTOR 0xFFFFFFFF, instance 1). Both abort the calibration. Instance 1 drives",
+        "the reference, so the early abort of instance 0 leaves its searches alone."])
+    for inst in (0, 1):
+        case.cal_setup(inst, CAL_P, CAL_SAMPLES_SEL, NOM_COMPARE, NOM_DRIVE, ref=inst == 1)
+    start = start_together(case, [0, 1], gap=8)
+
+    # Step 0 of C1 strobes at n_c - 512 steps, 3.25 T after t0 = i + 5
+    vector = CAL_PHASE_VECTORS + 3
+    strobe = NOM_COMPARE - gen.CAL_HALF_WIN
+    fire = cal_issue(start, vector) + gen.LEAD - 1 + (strobe >> 8)
+    case.drop(0, 2, 1, fire + gen.RETURN_LAT)
+    case.spurious_return(1, 5, 1, cal_issue(start, 2 * CAL_PHASE_VECTORS + 5) + 3, 1, 0, 0)
+    for inst in (0, 1):
+        case.cal_readback(inst, at=cal_issue(start, 2 * CAL_PHASE_VECTORS + 40))
+        case.read(inst, VECTOR_COUNT)
+    return case
+
+
+def probe_cal_err_last_cycle():
+    case = Probe("tg_probe_cal_err_last_cycle", [
+        "A spurious return in the last cycle of a calibration (instance 0): recorded, no abort, CAL_DONE",
+        "set. The same return one cycle earlier (instance 1): the calibration is aborted and drains."])
+    for inst in (0, 1):
+        case.cal_setup(inst, CAL_P, CAL_SAMPLES_SEL, NOM_COMPARE, NOM_DRIVE, ref=inst == 0)
+    start = start_together(case, [0, 1], gap=8)
+    last = cal_last_cycle(start)
+    case.spurious_return(0, 3, 1, last, 1, 0, 0)
+    case.spurious_return(1, 3, 1, last - 1, 1, 0, 0)
+    for inst in (0, 1):
+        case.read(inst, STATUS, at=last + 2)
+        case.cal_readback(inst, at=last + 20)
+    return case
+
+
+def probe_cal_ties():
+    case = Probe("tg_probe_cal_ties", [
+        "Two instances calibrated with 2 ps RMS jitter and every skew a whole number of vernier steps, so",
+        "one strobe of each search lands on its edge and that step counts close to N/2 high returns.",
+        "The log holds steps with exactly N/2, in E3 (change seen at or below N/2) and in the compare",
+        "phases (change seen at or above N/2); gen_review_cases.py --ties lists them."], seed=41, jitter=2000)
+    rng = gen.seeded_rng("tg_probe_cal_ties")
+    for inst in (0, 1):
+        for pin in range(PINS):
+            for chan in range(CHANS):
+                case.skew(inst, pin, chan, skew_steps_fs(int(rng.integers(-120, 121))))
+    gen.calibration(case, [0, 1], samples=CAL_SAMPLES_SEL, period=CAL_P, nom_compare=NOM_COMPARE,
+                    nom_drive=NOM_DRIVE)
+    return case
+
+
+def tie_steps(case_path, log_path):
+    """Steps of a calibration log whose high count is exactly N/2, as (instance, pin, phase, step)."""
+    from tg_case import parse_case, parse_log
+    case = parse_case(case_path)
+    log = parse_log(log_path)
+    start = log.start[0]
+    decisions = [cal_decision(start, step) for step in range(gen.CAL_PHASES * gen.CAL_STEPS)]
+    counts = {}
+    for inst, cycle, pin, lane, high, _, _ in log.ret:
+        step = next((index for index, cycle_at in enumerate(decisions) if cycle < cycle_at), None)
+        if step is None or not high:
+            continue
+        key = (inst, pin, step)
+        counts[key] = counts.get(key, 0) + 1
+    phases = ("C0", "C1", "E0", "E1", "E2", "E3")
+    ties = []
+    for (inst, pin, step), count in sorted(counts.items()):
+        if count == CAL_N // 2:
+            ties.append((inst, pin, phases[step // gen.CAL_STEPS], step % gen.CAL_STEPS))
+    if not case.jitter:
+        raise ValueError(f"{case_path}: no jitter, so no step can tie")
+    return ties
+
+
 # ============================================================================
 # Main
 # ============================================================================
@@ -588,6 +704,7 @@ PROBES = [
     probe_rob_exact,
     probe_queue_exact,
     probe_errors_one_cycle,
+    probe_rob_timing_tie,
     probe_round_carry,
     probe_cycle_wrap,
     probe_seq_wrap,
@@ -595,6 +712,9 @@ PROBES = [
     probe_cal_range_limits,
     probe_cal_noref_both,
     probe_cal_reset,
+    probe_cal_macro,
+    probe_cal_err_last_cycle,
+    probe_cal_ties,
 ]
 
 
@@ -603,7 +723,17 @@ def main():
     parser.add_argument("--out", default=CASE_DIR, help="output folder")
     parser.add_argument("--only", nargs="*", help="case names to write")
     parser.add_argument("--check", action="store_true", help="compare with the files on disk instead of writing")
+    parser.add_argument("--ties", nargs=2, metavar=("CASE", "LOG"),
+                        help="list the calibration steps of a run that counted exactly N/2 high returns")
     args = parser.parse_args()
+
+    if args.ties:
+        sys.path.insert(0, os.path.join(HERE, "..", "model"))
+        found = tie_steps(*args.ties)
+        for inst, pin, phase, step in found:
+            print(f"instance {inst} pin {pin} phase {phase} step {step}: {CAL_N // 2} of {CAL_N} high")
+        print(f"{len(found)} steps at exactly N/2")
+        return 0 if found else 1
 
     os.makedirs(args.out, exist_ok=True)
     stale = []
