@@ -16,23 +16,23 @@ from gen_cases import (  # noqa: E402
     ABORT, ARM, C0, C1, CAL_ARM, CAL_CTRL, CAL_NOM_CMP, CAL_NOM_DRV, CAL_PERIOD, CAL_SAMPLES,
     CAL_STATUS, CH, CHANS, CL, CM, CTRL, D0, D1, E0, E1, E2, E3, ERR_INFO, ERR_VECTOR, FIRST_FAIL,
     FIRST_FAIL_V, HIGH, ID, IRQ_FLAGS, KEEP, LOW, MASK, MID, NRZ, ONE, PERIOD, PINS, RESULT_COUNT, RZ,
-    SBC, START, STATUS, TIMING, VECTOR_COUNT, FAIL_COUNT, PinTiming, TimingSet, Tracker, all_pins,
+    SBC, START, STATUS, VECTOR_COUNT, FAIL_COUNT, PinTiming, TimingSet, Tracker, all_pins,
     constant_devices, deskew_addr, period_reg, start_together, step_fs, steps, timing_addr,
-    uniform_set, vector_word,
+    uniform_set,
 )
 
 CASE_DIR = gen.CASE_DIR
 TOOL = "dv/tg/tests/gen_review_cases.py"
 
 # Calibration used by the probes: N = 16, CAL_PERIOD 12
-CAL_P       = 12
-CAL_SAMPLES_SEL = 0
-CAL_N       = 16
-CAL_STEP_VECTORS = CAL_N + gen.CAL_GAP
+CAL_P             = 12
+CAL_SAMPLES_SEL   = 0
+CAL_N             = 16
+CAL_STEP_VECTORS  = CAL_N + gen.CAL_GAP
 CAL_PHASE_VECTORS = gen.CAL_STEPS * CAL_STEP_VECTORS
-NOM_COMPARE = 0x0540
-NOM_DRIVE   = 0x0680
-DECIDE_BEFORE = 4
+NOM_COMPARE       = 0x0540
+NOM_DRIVE         = 0x0680
+DECIDE_BEFORE     = 4
 
 
 class Probe(gen.Case):
