@@ -149,7 +149,8 @@ The ports are listed in the following table. Every port belongs to the
      - 1
      - level interrupt
 
-Every output is driven from a flop. The vector stream follows the AXI4-Stream
+Every output except PREADY, PRDATA and PSLVERR, which answer the access
+phase, is driven from a flop. The vector stream follows the AXI4-Stream
 handshake: a vector is taken in a cycle with ``vec_valid_i`` and
 ``vec_ready_o`` both high, and ``vec_ready_o`` does not depend on
 ``vec_valid_i``. The result stream has no ready. Results cannot wait, because
