@@ -47,19 +47,19 @@ module tmu_stream_out
   logic                  fifo_in_ready;
   logic                  push;
   logic    [ENTRY_W-1:0] fifo_out;
-  logic                fifo_out_valid;
+  logic                  fifo_out_valid;
 
   // ==========================================================================
   // Record arbitration
   // ==========================================================================
   // A source keeps the grant from the first beat of a record to its last.
-  // Between records the statistics source wins. Its summary and histogram
-  // records are presented back to back, so this keeps a calibration record
-  // from landing between them.
+  // Between records the statistics source wins, and a calibration record
+  // starts only into an empty FIFO. The order is thus decided at the port,
+  // where a summary that comes ready behind stalled beats still goes first.
   always_comb begin
     if (locked_q) begin
       grant = owner_q;
-    end else if (!a_valid_i && b_valid_i) begin
+    end else if (!a_valid_i && b_valid_i && !fifo_out_valid) begin
       grant = SRC_CAL;
     end else begin
       grant = SRC_STATS;
@@ -128,9 +128,15 @@ module tmu_stream_out
   `TMU_ASSERT(a_record_kept, push && !sel_last |=> locked_q && (owner_q == $past(grant)), clk_i,
               rst_ni)
   `TMU_ASSERT(a_one_ready, !(a_ready_o && b_ready_o), clk_i, rst_ni)
+  `TMU_ASSERT(a_stats_first, !locked_q && a_valid_i |-> (grant == SRC_STATS), clk_i, rst_ni)
+  `TMU_ASSERT(a_cal_at_port, push && !locked_q && (grant == SRC_CAL) |-> !tvalid_o, clk_i, rst_ni)
 
   `TMU_COVER(c_both_waiting, !locked_q && a_valid_i && b_valid_i && fifo_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_fifo_full, run_q && !fifo_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_gap_in_record, locked_q && !sel_valid, clk_i, rst_ni)
+  `TMU_COVER(c_cal_behind_beats, !locked_q && !a_valid_i && b_valid_i && fifo_out_valid, clk_i,
+             rst_ni)
+  `TMU_COVER(c_stats_behind_beats, !locked_q && a_valid_i && b_valid_i && fifo_out_valid, clk_i,
+             rst_ni)
 
 endmodule
