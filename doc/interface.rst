@@ -905,6 +905,17 @@ record keeps the stream from its header to its last beat. Between records,
 statistics records take priority over calibration records, so a job's
 histogram directly follows its summary.
 
+A record starts in the cycle in which its header is first offered. A
+calibration record starts only when every beat offered before it has been
+accepted and no statistics record is ready. A statistics record that becomes
+ready while a stall holds earlier beats is therefore sent before a
+calibration record that became ready earlier, and a statistics record and a
+calibration record that become ready in the same cycle are sent statistics
+record first. A statistics record becomes ready some clocks after its
+measurement or the end of its job, and a calibration record some clocks after
+its pass starts or the previous calibration record ends. These latencies are
+left to the design.
+
 .. list-table:: Header beat
    :header-rows: 1
 
@@ -1027,3 +1038,6 @@ Requests that meet on one resource resolve as follows.
      - the jobs queued before are discarded, the pushed job is kept
    * - PUSH and ABORT in one CMD write
      - the abort does not affect the pushed job
+   * - statistics record and calibration record ready in the same cycle, or
+       both ready while a stall holds earlier beats
+     - the statistics record is sent first (section 11.1)

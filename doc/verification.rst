@@ -178,13 +178,27 @@ gives. The testbench logs the cycle in which a beat is accepted, so under
 backpressure a window closes at acceptance instead of at the first offer.
 ERR_FLAGS bits of job and measurement errors are set in cycle E.
 
-The model does not model the statistics banks, the assembler slots or the
-stream timing. A job that waits for a free bank, and a repetition that waits
+The model does not model the statistics banks or the assembler slots, and it
+follows the stream only as far as the record order of section 11.1 of the
+specification needs. A job that waits for a free bank, and a repetition that waits
 for a slot, start at a cycle that the model cannot know. Cases therefore give
 every job that may wait a quiet stretch on its channels before its first edge,
 and a case that stalls a reporting job keeps its channels quiet from before
 the stall until long after the stream is ready again, so that a repetition
 armed late cannot meet a guard window.
+
+For the record order, the model takes a statistics record as ready in the
+cycle of its measurement or job end, and the calibration records of a pass as
+ready in the cycle of the last hit. A record starts when it is ready and the
+stream has accepted every earlier beat, with TREADY taken from the case, one
+beat accepted in each cycle with TREADY high. A waiting calibration record
+starts only when no statistics record is ready, so a statistics record that
+is ready before the stream is free goes first. Random TREADY bounds the cycle
+in which the stream is free from both sides. The latencies to the stream are
+the design's, so the model warns when a statistics record and a calibration
+record meet at the stream within 64 clocks, and cases keep them apart or
+hold both behind a stall.
+
 APB timing follows the specification exactly: an access phase completes in
 the cycle it starts, except after a main reset, where PREADY first rises in the
 third cycle after the release of ``rst_ni``. An abort acts in the cycle after

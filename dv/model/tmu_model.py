@@ -2,6 +2,7 @@
 # tmu_model.py : transaction-level reference model of tmu_top
 # ============================================================================
 
+from bisect import bisect_right
 from dataclasses import dataclass, field
 
 from tmu_case import NUM_LINES, irq_mismatches, parse_number, split_records
@@ -95,6 +96,12 @@ NEAR = 2
 # many clocks, so STATUS.BUSY reads zero from one clock later.
 TOKEN_LEAVE = 9
 REG_STATE_LIMIT = 4096
+
+# A statistics record reaches the stream some clocks after its result, and
+# a calibration record some clocks after the stream is free. When the two
+# meet at the stream within this many clocks, their order is left open and
+# the model warns.
+STREAM_MARGIN = 64
 
 
 @dataclass
@@ -241,6 +248,9 @@ class Model:
         self.coarse_w = case.coarse_w
         self.hits_log2 = case.hits_log2
         self.records = []
+        self.cal_waiting = []
+        self.port_free = (0, 0)
+        self.tready_steps = [(0, 1)]
         self.warnings = []
         self.violations = []
         self.read_values = {}
@@ -314,16 +324,20 @@ class Model:
         self.swap_request = False
         self.held_from = 0
         self.held_until = -1
+        self.cal_waiting = []
+        self.port_free = (release + 1, release + 1)
         for line in range(NUM_LINES):
             self.sources[line].append((cycle, None))
         self.sample_cache.clear()
 
     def main_reset(self, cycle, length):
+        # Calibration records that have not started by the reset are lost
+        # with the rest of the calibration state.
+        self.stream_order(cycle)
         if self.tready:
             keep = [r for r in self.records if r.produced < cycle - RESET_SEND_MARGIN]
-            for r in self.records[len(keep):]:
-                if r.produced < cycle:
-                    self.warn(cycle, "record produced shortly before a main reset may or may not be sent")
+            if any(cycle - RESET_SEND_MARGIN <= r.produced < cycle for r in self.records):
+                self.warn(cycle, "record produced shortly before a main reset may or may not be sent")
         else:
             keep = [r for r in self.records if r.produced < self.tready_zero_since]
         self.records = keep
@@ -370,12 +384,14 @@ class Model:
     # ------------------------------------------------------------------------
     def run(self):
         self.commands = self.schedule()
+        self.tready_steps = self.tready_timeline()
         self.command_index = 0
         cycle = 0
         end = self.case.end
         while cycle <= end:
             self.step(cycle)
             cycle = self.next_cycle(cycle)
+        self.stream_order(INFINITY)
         return self.records
 
     def step(self, cycle):
@@ -858,7 +874,7 @@ class Model:
                     kind = "cal_invariant"
                 else:
                     beats += [k << 56 | int(hits[k]) << 32 | table[k] for k in range(256)]
-                self.records.append(rec.Record(beats, cycle, f"calibration line {line}, collection ended "
+                self.cal_waiting.append(rec.Record(beats, cycle, f"calibration line {line}, collection ended "
                                                f"in cycle {cal.done_at}", kind, line, self.hits_log2))
         cal.table = Table("cal", centers, cal.exact)
         cal.finish_at = cycle + (CAL_REPORT_CYCLES if report else CAL_PASS_CYCLES)
@@ -898,6 +914,74 @@ class Model:
         elif self.swap_request:
             self.active, self.standby = self.standby, self.active
             self.swap_request = False
+
+    # ------------------------------------------------------------------------
+    # Stream order
+    # ------------------------------------------------------------------------
+    # Records are placed on the stream in the order of section 11.1 of the
+    # specification. A statistics record starts once the stream has taken
+    # every earlier beat. A calibration record starts at the same point only
+    # when no statistics record waits, so a stall that holds earlier beats
+    # lets every statistics record that comes ready during it go first. The
+    # port is tracked as a pair of cycles, the first with random TREADY
+    # taking every beat and the second with it taking none.
+    def tready_timeline(self):
+        steps = [(0, 1)]
+        for cycle, _, command in self.commands:
+            if command.kind == "tready":
+                word = command.args[0]
+                steps.append((cycle, 1 if word == "1" else 0 if word == "0" else None))
+        return steps
+
+    def accepted(self, start, beats, hopeful):
+        """Cycle after the last of `beats` beats offered from `start` is taken."""
+        steps = self.tready_steps
+        index = bisect_right([step[0] for step in steps], start) - 1
+        cycle = start
+        while beats:
+            value = steps[index][1]
+            until = steps[index + 1][0] if index + 1 < len(steps) else INFINITY
+            if value is None:
+                value = int(hopeful)
+            if value:
+                take = min(beats, until - cycle)
+                cycle += take
+                beats -= take
+            else:
+                cycle = until
+            if cycle >= INFINITY:
+                return INFINITY
+            index += 1
+        return cycle
+
+    def send(self, record, start):
+        """Appends a record that starts at `start` and moves the port on. Returns its index."""
+        beats = len(record.beats)
+        self.port_free = (self.accepted(start[0], beats, True), self.accepted(start[1], beats, False))
+        self.records.append(record)
+        return len(self.records) - 1
+
+    def add_stats(self, record, cycle):
+        self.stream_order(cycle, stats=True)
+        return self.send(record, (max(self.port_free[0], cycle), max(self.port_free[1], cycle)))
+
+    def stream_order(self, cycle, stats=False):
+        """Starts the waiting calibration records that the stream takes before `cycle`.
+
+        With `stats`, a statistics record comes ready in `cycle` and goes
+        ahead of every calibration record that has not started by then.
+        """
+        while self.cal_waiting:
+            record = self.cal_waiting[0]
+            start = (max(self.port_free[0], record.produced), max(self.port_free[1], record.produced))
+            if stats and start[1] + STREAM_MARGIN >= cycle:
+                if cycle + STREAM_MARGIN >= start[0]:
+                    self.warn(cycle, "statistics record and calibration record meet at the stream")
+                return
+            if not stats and start[1] > cycle:
+                return
+            self.cal_waiting.pop(0)
+            self.send(record, start)
 
     # ------------------------------------------------------------------------
     # Jobs
@@ -1311,9 +1395,8 @@ class Model:
             beats += payload
             context = self.edge_context(job, caps, fines)
             kind = "exact" if exact else "unknown"
-            record = len(self.records)
+            record = self.add_stats(rec.Record(beats, cycle, context, kind, truth=truth), cycle)
             job.records.add(record)
-            self.records.append(rec.Record(beats, cycle, context, kind, truth=truth))
         if flags:
             self.post_event(cycle, IRQ_MEAS_ERR, error=error_info(code, 0, job.tag, job.rep),
                             record=record, job=job, flags=1 << code)
@@ -1338,7 +1421,6 @@ class Model:
         job = self.job
         job.phase = "done"
         job.end_cycle = cycle
-        job.summary_index = len(self.records)
         if code:
             self.post_event(cycle, IRQ_JOB_DONE | IRQ_JOB_ERR, 1,
                             error_info(code, edge, job.tag, job.stats.done), job=job, flags=1 << code)
@@ -1349,9 +1431,9 @@ class Model:
                    f" {stats.retries} discarded attempts")
         kind = "exact" if job.exact else "unknown"
         beats = [rec.header(rec.REC_SUM, job.mode, job.tag, stats.done, 8, code, edge, stats.flags)]
-        self.records.append(rec.Record(beats + stats.summary_payload(), cycle, context, kind))
+        job.summary_index = self.add_stats(rec.Record(beats + stats.summary_payload(), cycle, context, kind), cycle)
         beats = [rec.header(rec.REC_HIST, job.mode, job.tag, stats.valid, 16, code, edge, 0)]
-        self.records.append(rec.Record(beats + stats.hist_payload(), cycle, context, kind))
+        self.send(rec.Record(beats + stats.hist_payload(), cycle, context, kind), self.port_free)
         self.job_free = cycle + JOB_GAP
         self.held_until = cycle + 8
         for line in range(NUM_LINES):
