@@ -572,7 +572,8 @@ bound of the jobs on fast signals before an exact job starts.
 All run at COARSE_W 8 and CAL_HITS_LOG2 16 except ``random_linear``, which runs
 at COARSE_W 10, and ``probe_regs_value_limit``, which runs at COARSE_W 16. Most
 take less than 90,000 clocks. ``probe_regs_missed_sat`` takes about 131,000 and
-``probe_regs_value_limit`` about 529,000. The three cases with two
+``probe_regs_value_limit`` about 529,000 and ``probe_cal_stall_order`` about
+552,000. The three cases with two
 collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
 ``cal_swap_requests``) take about 135,000. The cases are listed in the following table with the specification
 sections and design-review findings that they show.
@@ -1050,6 +1051,17 @@ sections and design-review findings that they show.
      - CAL_STOP, and CAL_STOP with CAL_START, while a job pauses the
        collection, the restarted collection exact after the job
      - 7.3, 12
+   * - ``probe_cal_stall_order``
+     - eight rounds of a reporting job and a calibration with records, each
+       after a main reset, with the stream held from the job's first
+       measurement record until 1,500 clocks after its last. In seven rounds
+       the job leaves 4 to 10 hits before the end of the collection, so that
+       the first calibration header becomes ready in the design from three
+       clocks before the job's summary to three clocks after it. The
+       summary and histogram go first in every round. In the last round the
+       job leaves in the pass, the first calibration record has started
+       before the stall, and the job's records go ahead of the other two.
+     - 11.1, 12
 
 5.2 Full-Size Runs
 ------------------

@@ -4957,6 +4957,48 @@ def probe_cal_summary_held(b):
     b.end = bus.at + 100
 
 
+# Hits left when the job of each round of probe_cal_stall_order leaves.
+# The collection takes them once the job has returned the lines, so the first
+# calibration header comes ready one clock later for every hit left. At the
+# record arbiter of the design it comes ready 7 clocks before the summary
+# with no hit left, so these rounds place it from three clocks before the
+# summary to three clocks after it. A last round leaves in the pass.
+PROBE_CAL_TIE_HITS = (4, 5, 6, 7, 8, 9, 10)
+PROBE_CAL_TIE_IN_PASS = -PROBE_CAL_IN_PASS
+
+
+def probe_cal_stall_order(b):
+    """Summaries and calibration headers that come ready together behind a stalled stream."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.until(150)
+
+    # A job that leaves a few hits before the end of a collection pauses it,
+    # and the collection ends only after the job. Which side of the last hit
+    # the job leaves on does not change the records below.
+    b.intended.append("job leaves close to the end of a collection")
+    for index, remaining in enumerate(PROBE_CAL_TIE_HITS + (PROBE_CAL_TIE_IN_PASS,)):
+        if index:
+            probe_cal_main_reset(b, bus, bus.at + 20)
+        bus.write(tm.REG_CTRL, CTRL_REPORT)
+        end = probe_cal_start(bus)
+        leave = end - remaining
+        probe_cal_leave(bus, leave, 0xA0 + index)
+
+        # The stream stalls on the first measurement record and holds it,
+        # the summary and the calibration records well past both
+        b.tready(leave + 50, 0)
+        last = probe_cal_pairs(b, leave + 100, 3)
+        bus.until(last + 400)
+        probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_JOBS_DONE)
+        release = last + 1500
+        b.tready(release, 1)
+        bus.until(release + tm.CAL_REPORT_BEATS + 600)
+        probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_CAL_HITS)
+        bus.irq()
+    b.end = bus.at + 100
+
+
 def probe_cal_continuous_job(b):
     """Continuous calibration whose exchange waits for a job, and the collection that follows it."""
     hits = probe_cal_hits(b)
@@ -5330,6 +5372,8 @@ def case_list(profiles):
          lambda b: probe_cal_paused_exact(b, profiles)),
         ("probe_cal_stop_paused", "CAL_STOP alone and with CAL_START while a job pauses the collection",
          probe_cal_stop_paused),
+        ("probe_cal_stall_order", "summary and calibration header ready together behind a stall",
+         probe_cal_stall_order),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
