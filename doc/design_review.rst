@@ -397,10 +397,15 @@ cases of ``test-coarse``.
        clocks before and the specification (section 11.1) gives statistics
        records priority between records.
      - minor
-     - Open. No record is lost or reordered within a job, and the histogram
-       still follows its summary directly. Listed in the README's known
-       issues.
-     - ``robust_cal_race`` (known issue)
+     - The record arbiter of ``tmu_stream_out`` chose where beats enter its
+       output FIFO, so a calibration record that was ready first entered
+       behind the job's held measurement records and kept the stream ahead
+       of the summary. It now grants a calibration record only while the
+       FIFO is empty. Section 11.1 states the order cycle by cycle, also
+       for records that become ready in the same cycle, and the model
+       follows it.
+     - ``robust_cal_race``, ``probe_cal_stall_order``, ``test-stats``
+       (assertions ``a_stats_first`` and ``a_cal_at_port``)
    * - 13
      - Main reset, rises seen 9 and 10 cycles after the cycle in which PREADY
        first rises. The specification required a coarse error on them, and

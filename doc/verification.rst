@@ -1583,7 +1583,7 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 9.3 Results
 -----------
 
-The results in the following table were taken on the netlist of 117,510 cells
+The results in the following table were taken on the netlist of 116,711 cells
 and nine macros that ``make synth`` wrote from this tree.
 
 .. list-table:: Gate-level results
@@ -1598,13 +1598,9 @@ and nine macros that ``make synth`` wrote from this tree.
    * - ``gate-sim``
      - pass, 21 records (829 beats) and both APB reads as predicted by the
        model over 8,390,958 clocks
-     - 42 min to build and 32 min to simulate (about 4,400 clocks a second),
-       beside two layouts
+     - 8 min to build with ``GATE_SIM_JOBS=3`` and 22 min to simulate (about
+       6,400 clocks a second), beside a layout and other builds
    * - ``gate-reset``
      - pass, all 26 control output bits known in the 257 cycles from the
        release
      - about 1 min, Icarus build included
-
-The checker of the top-level cases changed after the ``gate-sim`` run (reads
-are now judged against the statistics event window of section 2.3). The case
-file of that run is unchanged, and its output passes the present checker.

@@ -117,18 +117,18 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
 | two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
-| cells after synthesis | | 117,510 and 9 macros, 19,474 um^2 | `make synth` |
+| cells after synthesis | | 116,711 and 9 macros, 19,425 um^2 | `make synth` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
-| top-level cases against the reference model | | 116 of 117 pass, `robust_cal_race` fails as a listed known issue | `make test` |
+| top-level cases against the reference model | | 118 of 118 pass | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
-| mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
+| mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy), the whole table on the tree before the record-order fix of `tmu_stream_out`, its two rows in that file (M11, M12) killed again on this tree | `make mutants` |
 | calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
 | control outputs known after a reset from X | 26 of 26 bits | 26 of 26 bits | `make gate-reset` |
 
 The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
 
-The whole block (about 117,500 cells) is too large for the stock flow in one
+The whole block (about 116,700 cells) is too large for the stock flow in one
 piece, so `make pnr` lays out every unit of `tmu_top` on its own at full size,
 from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on `clk_i` and on the
 quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners. It runs two
@@ -151,7 +151,7 @@ apart from comments. Slacks are in ps.
 | `tmu_assembler` | this tree | 37,513 | +958.1 | +30.3 | +1026.9 | +6.5 | pass |
 | `tmu_cal` (nine macros) | this tree | 12,550 | +658.8 | +34.1 | +1038.1 | +3.9 | pass |
 | `tmu_edge_seq` | this tree | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
-| `tmu_stream_out` | this tree | 11,896 | +716.6 | +37.1 | +921.4 | +11.2 | pass |
+| `tmu_stream_out` | this tree | 11,902 | +751.1 | +29.4 | +932.7 | +7.9 | pass |
 | `tmu_job_queue` | this tree | 4,760 | +1046.2 | +31.9 | +1543.1 | +13.7 | pass |
 | `tmu_coarse` | this tree | 4,172 | +5.7 | +15.0 | +105.8 | +6.7 | pass |
 | `tmu_therm_decoder` | this tree | 4,100 | +1285.9 | +26.7 | +1626.1 | +7.0 | pass |
@@ -185,12 +185,6 @@ setup slack is on that window.
   only what the specification guarantees for any input (no hang, no lost,
   duplicated or malformed record). A pass waiting for a pending exchange
   could not be produced from the ports and is not run.
-- After a stream stall, a calibration record can be sent between a job's last
-  measurement record and its summary, although the statistics unit already
-  holds the summary and the specification (section 11.1) gives statistics
-  records priority between records. No record is lost and the histogram still
-  follows its summary. The case `robust_cal_race` shows it and is listed in
-  `dv/tests/known_issues.txt`.
 - The unit tests (`make unit`) take 13 to 51 s each with `JOBS=2` on a loaded
   machine, almost all of it Verilator's C++ compile, and `test-assembler`,
   `test-stats` and `test-div` stay above the 30 s aimed at. Lighter C++
