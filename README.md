@@ -1,13 +1,27 @@
 # Tynset-TMU
 
-Tynset-TMU is the time-measurement unit of a 64-pin ATE pin-electronics ASIC.
-The chip carries eight identical instances, one per group of eight pins. Each
-instance selects comparator edges, digitizes them with three 256-tap
-interpolating delay lines by Nutt interpolation, corrects the coarse clock
-count with a phase-shifted arbiter, and keeps exact per-job statistics. It is
-configured over APB4 and sends its results as records on a 64-bit AXI4-Stream.
+This repository holds two blocks of a 64-pin ATE pin-electronics ASIC, each
+usable alone with its own top, package, specification, reference model and
+testbench. The chip carries eight identical instances of each, one per group
+of eight pins.
 
-## Block diagram
+- The time-measurement unit (`tmu_top`) selects comparator edges, digitizes
+  them with three 256-tap interpolating delay lines by Nutt interpolation,
+  corrects the coarse clock count with a phase-shifted arbiter, and keeps
+  exact per-job statistics. It is configured over APB4 and sends its results
+  as records on a 64-bit AXI4-Stream.
+- The edge-placement timing generator (`tmu_tg_top`) turns a stream of test
+  vectors into drive and compare edges of eight pins with a resolution of
+  T/256, checks the compare outcomes and returns one pass/fail result per
+  vector. Its calibration engine measures the skew of all 48 edge channels
+  through the calibration fixture and writes the deskew registers.
+
+Both run on one 360 MHz clock domain (the measurement unit also on a
+quarter-period shifted copy) and share the cells of `rtl/cells`.
+
+## Time-measurement unit
+
+### Block diagram
 
 ```
              APB4                    trigger                 AXI4-Stream
@@ -36,7 +50,7 @@ The timing macro (channel selectors with invert, clear gates, the three lines
 with their capture flops and the ring oscillator) is outside the block. The
 testbench models it.
 
-## Features
+### Features
 
 - 16 comparator channels, three 256-tap interpolating delay lines
 - Seven modes: rise time, fall time, propagation delay, pulse width, period,
@@ -59,49 +73,16 @@ testbench models it.
 - Records on a 64-bit AXI4-Stream with full backpressure, and a level
   interrupt with a sticky error record
 
-## Documents
+### Release 1.0
 
-| Document | Content |
-| --- | --- |
-| `doc/interface.rst` | ports, registers, job descriptor, edge sequence, records, errors |
-| `doc/design_review.rst` | review findings, fixes and the tests that cover them |
-| `doc/verification.rst` | test plan, reference model, testbench, cases |
-| `sw/tmu_regs.h` | register header for software |
-
-## Running
-
-The EDA tools of the rtl-flow machine are used as installed (Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, Icarus Verilog 13, the OpenROAD flow
-scripts), with Python 3 and NumPy.
-
-| Command | What it does |
-| --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `test` and `mutants` |
-| `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` |
-| `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
-| `make test` | unit tests and every top-level case against the reference model |
-| `make formal` | SymbiYosys proofs at small sizes |
-| `make mutants` | deliberate one-line faults, each run against its test |
-| `make coverage` | line, branch and cover-point coverage of every test |
-| `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
-| `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
-| `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
-| `make gate` | `gate-sim` and `gate-reset` |
-| `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
-| `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
-| `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
-
-## Release 1.0
-
-This tree is release 1.0 of the block. Every feature above is in the RTL and
+This tree holds release 1.0 of the time-measurement unit. Every feature above is in the RTL and
 tested at the top level, `make ci` passes, every unit of `tmu_top` passes its
 layout run of `make pnr` (`make pnr-<unit>`) at 360 MHz at both corners, and
 the netlist of `make synth` passes `make gate-sim` and `make gate-reset`.
 The known issues at the end remain. None of them loses or corrupts data or
 hangs the block.
 
-## Measured results
+### Measured results
 
 Every figure below was measured by the make target named beside it, on the
 RTL of this tree unless the row says otherwise. The target runs use the
@@ -164,7 +145,7 @@ synchronizer is +16.7 ps at BC. The level-port paths of `tmu_coarse` are held
 between 60 ps and 200 ps by the level window of the SDC, and the +5.7 ps WC
 setup slack is on that window.
 
-## Known issues
+### Known issues
 
 - Duty cycle and frequency need a high and a low time of at least 6 T, so the
   fastest signal they measure is about 30 MHz, and they take one measurement
@@ -194,3 +175,123 @@ setup slack is on that window.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
+
+## Timing generator
+
+### Block diagram
+
+```
+  vectors      APB4            start_i                               results
+     |           |                |                                     ^
++----v-----------v--+  commands  +v-------------------+  issue   +-------+--------+
+| tmu_tg_regs        |---------->| tmu_tg_period       |--------->| tmu_tg_result  |
+| tables, errors,    |           | FIFO, period table, |    |     | reorder buffer |
+| counts, irq        |           | 17.16 issue loop,   |    |     | pass/fail      |
++---------+----------+           | run control         |    |     +-------^--------+
+          | timing memory,       +----------^----------+    |             | outcomes
+          | deskew                          | cal vectors   v             |
+          |                      +----------+----------+  +-+-------------+--------+
+          |                      | tmu_tg_cal          |  | tmu_tg_pin (x8)         |
+          +--------------------->| search per pin,     |->| timing RAM, deskew,     |
+                                 | reference channel,  |  | edge adders, formatter, |
+                                 | fixture route       |  | 6 event queues, lanes   |
+                                 +----+----------+-----+  +-----+---------------^---+
+                                      | ref      | fixture      | events        | returns
+                                 +----v----------v--------------v---------------+---+
+                                 | timing macro (testbench): 48 verniers, reference |
+                                 | channel, drivers, window comparators, fixture    |
+                                 +--------------------------------------------------+
+```
+
+The timing macro (verniers, driver formatter, pin driver, window comparators,
+reference channel and calibration fixture) is outside the block. The
+testbench models it together with the device.
+
+### Features
+
+- Eight pins with four drive channels (E0 to E3) and two compare channels
+  (C0, C1) each, events as a clock cycle and an 8-bit vernier code (T/256,
+  10.85 ps)
+- 64 timing sets: a 16.16 period from T to 65,536 T per set, and per pin a
+  format (NRZ, RZ, RO, SBC), an edge-strobe or window compare mode and six
+  16.8 offsets, in one 64-word RAM per pin
+- One vector per clock at P = T, start times accumulated exactly in 2^-16 T,
+  one rounding of t0 + offset + deskew to the vernier step
+- Signed 2.8 deskew per channel, from -T to T - T/256
+- Per-channel event queues with order, past and full checks, two compare lanes
+  per pin paired by their expected return cycle, results in vector order with
+  compared and fail masks, fail count and first failing vector
+- Input FIFO of 16 vectors with prefill while armed, start by APB or by
+  `start_i` for all instances of a chip in one clock, underrun, end-of-pattern
+  and abort with a drain of the return latency
+- Deskew calibration of every channel by binary search over 1,024 steps with
+  a majority of 16 to 256 samples per step, all pins in parallel, with the
+  reference channel in one instance and a common start for all instances
+- Sticky error record with vector, pin and channel, and a level interrupt
+
+### Measured results
+
+Every figure below was measured by the make target named beside it, on the
+RTL of this tree.
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| vectors at P = T, every pin in SBC format or window compare | one per clock, one result per vector | 1.000 results per clock, 2,400 results for 2,400 vectors, no underrun | `make target-tg-rate` |
+| events against the reference model, random programs over all 64 sets | bit-exact | bit-exact, 28,653 events | `make target-tg-events` |
+| spread of device-plane times after calibration, 48 channels, 64 samples, 2 ps RMS jitter, skews over +-1.5 ns | 2.5 steps (27.1 ps) | 1.81, 1.68 and 2.07 steps (19.7, 18.2 and 22.5 ps) on three seeds | `make target-tg-cal` |
+| calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
+| top-level cases against the reference model | | 56 of 56 pass | `make test-tg` |
+| cells after synthesis | | 127,530 and 8 macros, 30,084 um^2 | `make synth-tg` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +669.5 ps and +884.4 ps | `make synth-tg` |
+
+The synthesis figures are for the whole block before placement, with ideal
+clocks and no wires. Hold is left to layout there. The block has not been
+laid out.
+
+### Known issues
+
+- The timing generator has been synthesized but not laid out, and no
+  gate-level run has been made of it.
+- The RTL of both blocks keeps the house layout with aligned columns, but it
+  is not the output of `verible-verilog-format`, which rewrites the port and
+  declaration alignment of every file.
+
+## Documents
+
+| Document | Content |
+| --- | --- |
+| `doc/interface.rst` | measurement unit: ports, registers, job descriptor, edge sequence, records, errors |
+| `doc/design_review.rst` | review findings of both blocks, fixes and the tests that cover them |
+| `doc/verification.rst` | measurement unit: test plan, reference model, testbench, cases |
+| `sw/tmu_regs.h` | register header for software |
+| `doc/tg_interface.rst` | timing generator: ports, registers, time arithmetic, events, results, errors, calibration |
+| `doc/tg_verification.rst` | timing generator: reference model, testbench, cases, targets |
+| `sw/tmu_tg_regs.h` | timing generator register header for software |
+
+## Running
+
+The EDA tools of the rtl-flow machine are used as installed (Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys, Icarus Verilog 13, the OpenROAD flow
+scripts), with Python 3 and NumPy.
+
+| Command | What it does |
+| --- | --- |
+| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `test` and `mutants` |
+| `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` and `rtl/tg.f` |
+| `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
+| `make test` | unit tests and every top-level case of both blocks against their reference models |
+| `make test-tg` | the timing generator's top-level cases (`TG_CASES=` names a subset) |
+| `make target-tg-rate`, `target-tg-events`, `target-tg-cal` | the timing generator's rate, event and calibration targets |
+| `make synth-tg` | synthesis of `tmu_tg_top` on ASAP7 and timing at both corners |
+| `make formal` | SymbiYosys proofs at small sizes |
+| `make mutants` | deliberate one-line faults, each run against its test |
+| `make coverage` | line, branch and cover-point coverage of every test |
+| `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
+| `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
+| `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
+| `make gate` | `gate-sim` and `gate-reset` |
+| `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
+| `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
+| `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
+
