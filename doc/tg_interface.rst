@@ -149,7 +149,8 @@ The ports are listed in the following table. Every port belongs to the
      - 1
      - level interrupt
 
-Every output is driven from a flop. The vector stream follows the AXI4-Stream
+Every output except PREADY, PRDATA and PSLVERR, which answer the access
+phase, is driven from a flop. The vector stream follows the AXI4-Stream
 handshake: a vector is taken in a cycle with ``vec_valid_i`` and
 ``vec_ready_o`` both high, and ``vec_ready_o`` does not depend on
 ``vec_valid_i``. The result stream has no ready. Results cannot wait, because
@@ -360,7 +361,8 @@ differences inside the macro, so the two lanes keep no order between them.
 
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits
 read as zero and ignore writes. ``pstrb_i`` selects the byte lanes written,
-and range checks apply to the value after the merge. A write with no strobe
+and range checks apply to the field after the merge, so a reserved bit never
+makes a value out of range. A write with no strobe
 to a mapped, aligned address changes nothing and completes without error,
 whatever the register and the state. PPROT is not checked. Register
 accesses complete without wait states. Accesses to the timing memories

@@ -178,13 +178,27 @@ gives. The testbench logs the cycle in which a beat is accepted, so under
 backpressure a window closes at acceptance instead of at the first offer.
 ERR_FLAGS bits of job and measurement errors are set in cycle E.
 
-The model does not model the statistics banks, the assembler slots or the
-stream timing. A job that waits for a free bank, and a repetition that waits
+The model does not model the statistics banks or the assembler slots, and it
+follows the stream only as far as the record order of section 11.1 of the
+specification needs. A job that waits for a free bank, and a repetition that waits
 for a slot, start at a cycle that the model cannot know. Cases therefore give
 every job that may wait a quiet stretch on its channels before its first edge,
 and a case that stalls a reporting job keeps its channels quiet from before
 the stall until long after the stream is ready again, so that a repetition
 armed late cannot meet a guard window.
+
+For the record order, the model takes a statistics record as ready in the
+cycle of its measurement or job end, and the calibration records of a pass as
+ready in the cycle of the last hit. A record starts when it is ready and the
+stream has accepted every earlier beat, with TREADY taken from the case, one
+beat accepted in each cycle with TREADY high. A waiting calibration record
+starts only when no statistics record is ready, so a statistics record that
+is ready before the stream is free goes first. Random TREADY bounds the cycle
+in which the stream is free from both sides. The latencies to the stream are
+the design's, so the model warns when a statistics record and a calibration
+record meet at the stream within 64 clocks, and cases keep them apart or
+hold both behind a stall.
+
 APB timing follows the specification exactly: an access phase completes in
 the cycle it starts, except after a main reset, where PREADY first rises in the
 third cycle after the release of ``rst_ni``. An abort acts in the cycle after
@@ -558,7 +572,8 @@ bound of the jobs on fast signals before an exact job starts.
 All run at COARSE_W 8 and CAL_HITS_LOG2 16 except ``random_linear``, which runs
 at COARSE_W 10, and ``probe_regs_value_limit``, which runs at COARSE_W 16. Most
 take less than 90,000 clocks. ``probe_regs_missed_sat`` takes about 131,000 and
-``probe_regs_value_limit`` about 529,000. The three cases with two
+``probe_regs_value_limit`` about 529,000 and ``probe_cal_stall_order`` about
+552,000. The three cases with two
 collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
 ``cal_swap_requests``) take about 135,000. The cases are listed in the following table with the specification
 sections and design-review findings that they show.
@@ -1036,6 +1051,17 @@ sections and design-review findings that they show.
      - CAL_STOP, and CAL_STOP with CAL_START, while a job pauses the
        collection, the restarted collection exact after the job
      - 7.3, 12
+   * - ``probe_cal_stall_order``
+     - eight rounds of a reporting job and a calibration with records, each
+       after a main reset, with the stream held from the job's first
+       measurement record until 1,500 clocks after its last. In seven rounds
+       the job leaves 4 to 10 hits before the end of the collection, so that
+       the first calibration header becomes ready in the design from three
+       clocks before the job's summary to three clocks after it. The
+       summary and histogram go first in every round. In the last round the
+       job leaves in the pass, the first calibration record has started
+       before the stall, and the job's records go ahead of the other two.
+     - 11.1, 12
 
 5.2 Full-Size Runs
 ------------------
@@ -1557,7 +1583,7 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 9.3 Results
 -----------
 
-The results in the following table were taken on the netlist of 117,510 cells
+The results in the following table were taken on the netlist of 116,711 cells
 and nine macros that ``make synth`` wrote from this tree.
 
 .. list-table:: Gate-level results
@@ -1572,13 +1598,9 @@ and nine macros that ``make synth`` wrote from this tree.
    * - ``gate-sim``
      - pass, 21 records (829 beats) and both APB reads as predicted by the
        model over 8,390,958 clocks
-     - 42 min to build and 32 min to simulate (about 4,400 clocks a second),
-       beside two layouts
+     - 8 min to build with ``GATE_SIM_JOBS=3`` and 22 min to simulate (about
+       6,400 clocks a second), beside a layout and other builds
    * - ``gate-reset``
      - pass, all 26 control output bits known in the 257 cycles from the
        release
      - about 1 min, Icarus build included
-
-The checker of the top-level cases changed after the ``gate-sim`` run (reads
-are now judged against the statistics event window of section 2.3). The case
-file of that run is unchanged, and its output passes the present checker.
