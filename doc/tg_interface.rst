@@ -150,7 +150,7 @@ The ports are listed in the following table. Every port belongs to the
      - level interrupt
 
 Every output except PREADY, PRDATA and PSLVERR, which answer the access
-phase, is driven from a flop. The vector stream follows the AXI4-Stream
+phase, is driven from flops through at most one gate. The vector stream follows the AXI4-Stream
 handshake: a vector is taken in a cycle with ``vec_valid_i`` and
 ``vec_ready_o`` both high, and ``vec_ready_o`` does not depend on
 ``vec_valid_i``. The result stream has no ready. Results cannot wait, because
@@ -497,7 +497,8 @@ addresses.
      - DESKEW[p][c]
      - RW
      - 0
-     - deskew of pin p, channel c (c = 0 to 5), signed 2.8
+     - deskew of pin p, channel c (c = 0 to 5), signed 2.8 in bits 9:0,
+       read sign-extended to 32 bits
    * - 0x1000 + 0x800·p + 0x20·s + 4·w
      - TIMING[p][s][w]
      - RW
@@ -612,7 +613,8 @@ PSLVERR and changes nothing.
      - starts the run or the calibration, with s the access cycle
    * - ABORT
      - any state
-     - ARMED or CAL_ARMED: flushes the FIFO and enters IDLE with no error.
+     - ARMED or CAL_ARMED: flushes the FIFO and enters IDLE with no error,
+       and the drivers keep their state.
        RUNNING or CALIBRATING: abort error (section 10.2). IDLE, DRAINING:
        no effect
 
@@ -860,8 +862,9 @@ registers at the start, and writes to them are refused with PSLVERR while the
 block is CAL_ARMED or CALIBRATING.
 
 ``fixture_o`` is 1 (reference fan-out) from cycle s + 1 through the compare
-phases, 2 (loopback) from the first vector of phase E0, and 0 when the block is
-IDLE again. In the cycle after s every pin's E3 carries a driver-off event
+phases, 2 (loopback) from the issue cycle of the first vector of phase E0
+(also when that cycle is an abort cycle and the vector does not issue), and 0
+when the block is IDLE again. In the cycle after s every pin's E3 carries a driver-off event
 with code 0. The calibration ends in cycle i + P_c, where i is the issue cycle of its last
 vector (the cycle in which a further vector would issue). By then every
 return of the last step has arrived. The block is IDLE from the next cycle

@@ -642,7 +642,7 @@ module tmu_tg_cal
   // Fixture
   `TMU_ASSERT(a_fixture_idle, state_i == ST_IDLE |-> fixture_o == FIX_NORMAL, clk_i, rst_ni)
   `TMU_ASSERT(a_loopback_at_issue, fixture_o == FIX_LOOPBACK && $past(fixture_o)
-                                   != FIX_LOOPBACK |-> cal_issue, clk_i, rst_ni)
+                                   != FIX_LOOPBACK |-> cal_issue || abort_i, clk_i, rst_ni)
 
   `TMU_COVER(c_range, range_report != '0, clk_i, rst_ni)
   `TMU_COVER(c_abort_in_search, abort_i && engine_q == ENGINE_ISSUE, clk_i, rst_ni)

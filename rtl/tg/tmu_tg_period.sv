@@ -131,11 +131,11 @@ module tmu_tg_period
   // Error reports are registered, so the report cycle is the abort cycle
   assign abort       = active && fatal_i;
 
-  // An ABORT access in the cycle that would end the run or calibration keeps
-  // it open for one more cycle, so the abort takes effect instead of the end.
+  // An ABORT access in the last cycle is reported in the first IDLE cycle,
+  // where it is recorded without an abort.
   assign run_done    = running && end_issued_q && (last_result_i || last_seen_q)
-                       && pins_idle_i && !fatal_i && !abort_cmd;
-  assign cal_done    = calibrating && cal_end_q && !fatal_i && !abort_cmd;
+                       && pins_idle_i && !fatal_i;
+  assign cal_done    = calibrating && cal_end_q && !fatal_i;
 
   // ==========================================================================
   // State machine

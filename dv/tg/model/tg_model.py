@@ -560,7 +560,7 @@ class Instance:
             del self.fire[cycle]
         for cycle in [cycle for cycle in self.ref_fire if cycle > a]:
             del self.ref_fire[cycle]
-        for cycle in [cycle for cycle in self.fixture_at if cycle >= a]:
+        for cycle in [cycle for cycle in self.fixture_at if cycle > a]:
             del self.fixture_at[cycle]
         self.fire[a + 1] = [(pin, E3, 0, ACT_OFF) for pin in range(PINS)]
         self.at(a + 1, self.enter_draining)
