@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET
 // The timing generator package serves every unit of that block in the same way.
 lint_off -rule UNUSEDPARAM -file "*tmu_tg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*tmu_tg_pkg.sv"
+
+// The timing generator's register file decodes a write enable for every
+// target, and the read-only targets never use theirs.
+lint_off -rule UNUSEDSIGNAL -file "*tmu_tg_regs.sv" -match "*'write_sel'*"

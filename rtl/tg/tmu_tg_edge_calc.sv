@@ -2,6 +2,8 @@
 // tmu_tg_edge_calc.sv : pipelined edge-time adders of one pin
 // ============================================================================
 
+`include "tmu_assert.svh"
+
 module tmu_tg_edge_calc
   import tmu_tg_pkg::*;
 (
@@ -66,5 +68,8 @@ module tmu_tg_edge_calc
       code_o[chan]       = edge_time_q[chan][STEP_W-1:0];
     end
   end
+
+  // The sum of offset and deskew is sign-extended into the edge time
+  `TMU_ASSERT_INIT(a_sum_fits, SUM_W > OFFSET_W && SUM_W > DESKEW_W && TIME_W > SUM_W)
 
 endmodule

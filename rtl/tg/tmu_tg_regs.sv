@@ -231,10 +231,7 @@ module tmu_tg_regs
   logic                                            access_error;
   logic                                            read_error;
   logic                                            write_ok;
-  // Read-only targets leave their write enables unused
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [SEL_W-1:0]                     write_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                            table_access;
 
   logic            [CMD_W-1:0]                     cmd_bits;
