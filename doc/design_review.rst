@@ -623,4 +623,57 @@ following table.
      - ``tg_irq``, ``tg_cal_found``
    * - A spurious return detected in the last cycle of a run.
      - Recorded, with no abort (section 13).
-     - model reading, no case yet
+     - ``tg_probe_err_last_cycle``, ``tg_probe_cal_err_last_cycle``
+   * - A reserved bit set in a CAL_PERIOD or CAL_SAMPLES write.
+     - Range checks apply to the field, and reserved bits are ignored
+       (section 6.1).
+     - ``tg_registers_reserved``
+
+7.2 Faults Found in Verification and Review of the RTL
+------------------------------------------------------
+
+The top-level cases, a reading of the RTL against the specification by a
+reviewer who had no part in it, and the probe cases written from that reading
+found the following faults. Each was fixed, and its case passes.
+
+.. list-table:: Faults found
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A deskew register write while the calibration engine's write port
+       held a channel number with its valid bit low stopped the simulation
+       on the pin slice's channel assertion, which combined the channel
+       fields of both write ports.
+     - minor
+     - The assertion checks each port on its own, and the calibration engine
+       drives its write fields to zero when idle.
+     - ``tg_deskew_extremes``, ``tg_random_1``, ``tg_two_instances``
+   * - Writes to the calibration registers while a calibration was armed or
+       running were taken, so a nominal time could leave the range checked
+       by CAL_ARM before the start.
+     - serious
+     - Such writes are refused with PSLVERR (section 6.1).
+     - ``tg_cal_registers_busy``, ``tg_probe_cal_reg_busy``
+   * - A write with no strobe to an unmapped or unaligned address completed
+       without PSLVERR.
+     - minor
+     - PSLVERR, as for any access to such an address.
+     - ``tg_probe_nostrobe_unmapped``
+   * - ABORT accessed in the last cycle of a run or a calibration aborted it,
+       so DONE or CAL_DONE was lost and the drivers were turned off.
+     - moderate
+     - The run or calibration ends normally and the abort is recorded
+       (section 13).
+     - ``tg_probe_abort_last_cycle``, ``tg_probe_abort_cal_last_cycle``
+   * - An abort in the issue cycle of the first vector of phase E0 left the
+       fixture in loopback, and an assertion of the calibration engine
+       stopped the simulation.
+     - minor
+     - The specification keeps the loopback route set from that cycle also
+       when it is the abort cycle, and the assertion allows it (section
+       11.1).
+     - ``tg_probe_fixture_abort_e0``
