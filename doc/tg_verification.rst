@@ -274,7 +274,7 @@ where XPASS counts as passed and XFAIL as neither, and the runner exits with
 3.4 Target Runs
 ---------------
 
-Each target run simulates one case through the runner and passes its log to
+Each target run simulates its cases through the runner and passes each log to
 ``dv/tg/targets.py``, which prints one ``TARGET`` line with the figure and
 PASS or FAIL. The target fails when either the run or the figure fails. The
 targets are listed in the following table.
@@ -295,7 +295,8 @@ targets are listed in the following table.
      - the checker's verdict and the number of ``ev`` and ``ref`` lines it
        compared, bit-exact required
    * - ``target-tg-cal``
-     - ``tg_cal_target_1`` (``TG_CAL_CASE``)
+     - ``tg_cal_target_1`` to ``tg_cal_target_3``, three seeds of skew and
+       jitter (``TG_CAL_CASES``)
      - spread of the edge times after calibration, at most 2.5 vernier steps
        (27.1 ps), and calibration time, at most 65,536 clocks
 
@@ -307,6 +308,21 @@ Window openings and reference edges are left out. The case must program all
 of these edges to the same fraction of T, because the residuals are taken
 modulo T around the circular mean of (time - D) mod T. Every one of the 48
 channels of each calibrated instance must appear.
+
+3.5 Unit Test of the Pin Slice
+------------------------------
+
+The pin slice is the one unit with a testbench of its own (``make
+test-tg-pin``, ``dv/tg/unit/pin``). Its expected events come from an
+independent implementation in the testbench, written from the specification
+in unwrapped absolute time while the cycle counter fed to the design wraps
+past 2^20. It drives random timing sets, codes, formats, compare modes and
+deskews at P = T and longer periods, all six calibration phases, table reads
+and writes with random strobes and a reset in mid-run, checks every event and
+every outcome of returns fed back after 8 cycles, and provokes the order,
+queue-full and window errors and missing and unexpected returns. One event
+queue is also tested alone, because inside the pin slice its past check can
+never fail.
 
 4. Case and Log Files
 =====================
