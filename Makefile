@@ -107,6 +107,21 @@ synth-tg:
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(TG_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(TG_SYN_BUILD) --top tmu_tg_top --nickname tg
 
+# Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
+TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
+
+pnr-tg-%:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(TG_PNR_HOME)/$*
+	mkdir -p $(TG_PNR_HOME)/$*/src
+	cp -r rtl $(TG_PNR_HOME)/$*/src/
+	git log -1 --format='%H %s' > $(TG_PNR_HOME)/$*/src/commit.txt
+	git status --porcelain -- rtl >> $(TG_PNR_HOME)/$*/src/commit.txt
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	  WORK_HOME=$(TG_PNR_HOME)/$* TG_UNIT=$* TMU_SRC=$(TG_PNR_HOME)/$*/src finish \
+	  > $(TG_PNR_HOME)/$*/flow.log 2>&1 || { echo "FAIL: flow stopped for $*, see $(TG_PNR_HOME)/$*/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(TG_PNR_HOME) $*
+
 # ----------------------------------------------------------------------------
 # Layout of every unit on ASAP7
 # ----------------------------------------------------------------------------

@@ -77,7 +77,12 @@ def negative(value):
 
 
 def check_unit(run):
-    logs, reports = (run / kind / STAGE_DIR for kind in ("logs", "reports"))
+    stage = STAGE_DIR
+    if not (run / "logs" / stage).is_dir():
+        found = sorted((run / "logs" / "asap7").glob("*/base"))
+        if len(found) == 1:
+            stage = found[0].relative_to(run / "logs")
+    logs, reports = (run / kind / stage for kind in ("logs", "reports"))
     row = {"commit": read(run / "src" / "commit.txt")[:7] or "(empty)",
            "cells": metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell"),
            "area": float(metric(logs / "6_report.json", "finish__design__instance__area")),

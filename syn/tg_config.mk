@@ -2,8 +2,11 @@
 # tg_config.mk : OpenROAD flow configuration of the timing generator
 # ============================================================================
 
+# TG_UNIT names the module that is built. The whole block is the default.
+TG_UNIT                    ?= tmu_tg_top
+
 export PLATFORM             = asap7
-export DESIGN_NAME          = tmu_tg_top
+export DESIGN_NAME          = $(TG_UNIT)
 export DESIGN_NICKNAME      = tg
 
 # ----------------------------------------------------------------------------
@@ -49,4 +52,13 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
 
-export NUM_CORES           := $(shell nproc)
+# ----------------------------------------------------------------------------
+# Layout, unit by unit
+# ----------------------------------------------------------------------------
+export NUM_CORES           ?= $(shell nproc)
+export TNS_END_PERCENT      = 100
+export SETUP_SLACK_MARGIN   = 20
+export HOLD_SLACK_MARGIN    = 10
+
+# Reports of both corners after extraction
+export POST_FINAL_REPORT_TCL = $(TMU_ROOT)/syn/pnr_corners.tcl
