@@ -21,7 +21,7 @@ VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 all: lint elab test
 
 # Everything CI runs on a landing
-ci: lint elab formal coverage test mutants
+ci: lint elab formal coverage coverage-tg test mutants
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -35,6 +35,7 @@ TOP_TESTS  :=
 -include dv/gate/gate.mk
 -include dv/tg/tg.mk
 -include dv/tg/unit/*/unit.mk
+-include dv/tg/coverage/coverage.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)

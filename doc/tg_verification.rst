@@ -765,6 +765,9 @@ numbers refer to the Timing Generator Interface Specification.
      - calibration aborted in the C1 search, then a run (sections 10.2, 11.3)
    * - ``tg_cal_run``
      - a run right after calibration with the new deskews (section 11)
+   * - ``tg_cal_drive_outcomes``
+     - each drive phase not found on one pin and out of range on another, 16
+       samples (section 11.3)
    * - ``tg_rate``
      - 2,400 vectors at P = T, pins 0 to 3 in SBC format, pins 4 to 7 in window
        compare, the source always valid. Measured by
@@ -776,3 +779,139 @@ numbers refer to the Timing Generator Interface Specification.
      - skews over ±1.5 ns, 2 ps RMS jitter, N = 64, CAL_PERIOD 12, then a run
        at P = T with every edge programmed to 0.5 T after its vector start,
        except the C0 window openings. Measured by ``target-tg-cal``
+
+9. Coverage
+===========
+
+9.1 Measurement
+---------------
+
+``make coverage-tg`` measures line, branch and cover-point coverage of the
+timing generator, and ``make ci`` runs it. It builds the cases of section 8
+and the pin slice unit test of section 3.5 with Verilator line and user
+coverage into ``build/cov_tg``, runs them with the seed ``SEED`` and writes
+one coverage file per case and per unit test. ``scripts/coverage_report.py``
+merges them and reports on the sources of ``rtl/tg.f``, so the shared cells
+are counted as the timing generator uses them. The report fails below 90% of
+lines or of branches, on a cover point of section 9.2 that is not hit, on a
+case without coverage data that is not a known issue, and on any failed run.
+The unit test build is the longest step, at two to four minutes with two
+compile jobs, and the cases build and run beside it on two compile jobs and
+four simulations.
+
+Exclusions are listed with their reasons in
+``dv/tg/coverage/exclusions.txt``. Every simulation starts from random
+initial state, so the combinational logic is evaluated once at time 0 on
+random register values. A branch reached only in this way is counted as hit,
+which is why the recovery branch of the run state register is excluded
+rather than left in the totals.
+
+Each cover point is mapped in ``dv/tg/coverage/cover_points.txt`` to
+``TMU_COVER`` statements of the RTL, counted over every instance, and each of
+them must be hit. The statements of the reset cover point take no disable
+condition, because the reset is what they observe.
+
+Timing error cause 0 (past) has no cover point. A vector issued in cycle i
+has t0 ≥ i + 5, and with offsets of 0 or more and deskew of -T or more its
+earliest edge fires in cycle i + 4, after the entry cycle i + 3. The past
+check therefore cannot fail at the top, and the pin slice unit test does not
+produce it either.
+
+9.2 Cover Points
+----------------
+
+The cover points are given in the following table with cases that reach
+them.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Cases
+   * - drive vectors in NRZ, RZ, RO and SBC
+     - ``tg_smoke_formats``, ``tg_set_switch``
+   * - strobe compares expecting low, high and mid, and a failing strobe
+     - ``tg_smoke_strobe``, ``tg_events``
+   * - window compares expecting low, high and mid, and a glitch
+     - ``tg_smoke_window``, ``tg_rate``
+   * - driver turned off by MASK and by a compare, KEEP and the reserved code
+     - ``tg_mask_keep``
+   * - vectors issued in consecutive cycles with a result in every cycle
+     - ``tg_rate``
+   * - longest vector period
+     - ``tg_period_extremes``, ``tg_review_6``, ``tg_period_wrap``
+   * - deskew of -256 and 255 on drive and compare edges
+     - ``tg_deskew_extremes``
+   * - event that fires in the cycle after its entry
+     - ``tg_deskew_extremes``, ``tg_review_2``
+   * - fire cycle past the wrap of the cycle counter
+     - ``tg_probe_cycle_wrap``, ``test-tg-pin``
+   * - input FIFO at its depth of 16
+     - ``tg_random_1``, ``tg_review_6``
+   * - event queue at its depth of 4
+     - ``tg_err_full``, ``tg_probe_queue_exact``
+   * - reorder buffer with 31 and 32 vectors outstanding
+     - ``tg_err_rob``, ``tg_probe_rob_exact``
+   * - vector without compares
+     - ``tg_smoke_formats``, ``tg_mask_keep``
+   * - timing memory access with wait states
+     - ``smoke`` and every case that programs a timing set
+   * - run and calibration started by ``start_i``
+     - ``tg_two_instances``, ``tg_cal_two_instances``
+   * - START write in the cycle of ``start_i``
+     - ``tg_start_both``
+   * - ABORT in ARMED in the cycle of ``start_i``
+     - ``tg_start_both``
+   * - ABORT in each state
+     - ``tg_probe_abort_states``, ``tg_registers``, ``tg_abort``,
+       ``tg_cal_abort``
+   * - ABORT in the last cycle of a run
+     - ``tg_probe_abort_last_cycle``
+   * - table access and ARM refused and ``start_i`` ignored while DRAINING
+     - ``tg_abort``, ``tg_review_5``
+   * - vector offered after the END vector
+     - ``tg_review_8``
+   * - write with no strobe
+     - ``tg_registers``, ``tg_probe_nostrobe_unmapped``
+   * - access in the first cycle after reset
+     - ``tg_reset_midrun``, ``tg_reset_calibration``
+   * - reset in ARMED, RUNNING and CALIBRATING
+     - ``tg_reset_midrun``, ``tg_reset_calibration``
+   * - interrupt flag cleared in the cycle it is set
+     - ``tg_irq_race``
+   * - underrun
+     - ``tg_underrun``, ``tg_underrun_first``
+   * - timing error by order, queue full, window and reorder buffer (causes 1
+       to 4)
+     - ``tg_err_order``, ``tg_err_full``, ``tg_err_window``, ``tg_err_rob``
+   * - macro error by an unexpected and a missing return on each lane
+     - ``tg_err_macro_missing``, ``tg_err_macro_window``,
+       ``tg_err_macro_spurious``, ``tg_err_after_last``
+   * - abort error in a run and in a calibration
+     - ``tg_abort``, ``tg_cal_abort``
+   * - error result of an aborted run
+     - ``tg_abort``, ``tg_underrun``
+   * - errors of several sources in one cycle, a timing error ranked before
+       the reorder buffer
+     - ``tg_err_abort_same_cycle``, ``tg_probe_rob_timing_tie``
+   * - error in the cycle of an ABORT access
+     - ``tg_err_abort_same_cycle``
+   * - error after the last result has left
+     - ``tg_err_after_last``
+   * - error detected in the last cycle of a run
+     - ``tg_probe_err_last_cycle``, ``tg_probe_cal_err_last_cycle``
+   * - every phase written
+     - ``tg_cal_found``
+   * - every phase not found
+     - ``tg_cal_no_reference``, ``tg_cal_not_found``,
+       ``tg_cal_drive_outcomes``
+   * - every phase out of range
+     - ``tg_cal_c0_fail``, ``tg_cal_range``, ``tg_cal_drive_outcomes``
+   * - search ended at step 0, and not found after step 10
+     - ``tg_cal_not_found``, ``tg_cal_drive_outcomes``
+   * - drive phases skipped after a failed C0 search
+     - ``tg_cal_c0_fail``, ``tg_cal_no_reference``
+   * - reference rise and fall
+     - ``tg_cal_found``
+   * - calibration completed, and aborted in its search
+     - ``tg_cal_found``, ``tg_cal_abort``

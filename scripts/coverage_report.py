@@ -10,9 +10,6 @@ import sys
 from itertools import groupby
 from pathlib import Path
 
-PLAN = Path("doc/verification.rst")
-CASES = Path("dv/tests/cases")
-KNOWN = Path("dv/tests/known_issues.txt")
 failures = []
 
 
@@ -62,13 +59,19 @@ parser.add_argument("--unit-tests", default="", help="unit test targets, each mu
 parser.add_argument("--exclusions", type=Path, default=Path("dv/coverage/exclusions.txt"))
 parser.add_argument("--cover-map", type=Path, default=Path("dv/coverage/cover_points.txt"))
 parser.add_argument("--min", type=float, default=90.0, help="least line and branch percentage")
+parser.add_argument("--rtl-list", type=Path, default=Path("rtl/tmu.f"), help="file list of the measured RTL")
+parser.add_argument("--plan", type=Path, default=Path("doc/verification.rst"), help="plan with the cover points")
+parser.add_argument("--cases", type=Path, default=Path("dv/tests/cases"), help="folder of the top-level cases")
+parser.add_argument("--known", type=Path, default=Path("dv/tests/known_issues.txt"), help="known issues")
+parser.add_argument("--runs", default="unit top reps", help="run logs, each must end in 'exit 0'")
 args = parser.parse_args()
+PLAN, CASES, KNOWN = args.plan, args.cases, args.known
 
 # ----------------------------------------------------------------------------
 # Test runs and coverage files
 # ----------------------------------------------------------------------------
 title("Test runs")
-for run in ("unit", "top", "reps"):
+for run in args.runs.split():
     log = args.cov_dir / f"{run}.log"
     text = read(log).splitlines() or [""]
     status = text[-1][5:] if re.fullmatch(r"exit \d+", text[-1]) else None
@@ -139,7 +142,10 @@ for number, record in enumerate(merged.read_text(errors="replace").splitlines(),
 # Exclusions
 # ----------------------------------------------------------------------------
 title("Exclusions")
-rtl = sorted(str(path) for path in Path("rtl").rglob("*.sv"))
+rtl = sorted({line.strip() for line in read(args.rtl_list).splitlines()
+              if line.strip().endswith(".sv") and not line.startswith(("+", "-", "#", "//"))})
+if not rtl:
+    fail(f"{args.rtl_list}: no RTL sources")
 whole, excluded = set(), {name: set() for name in rtl}
 for number, entry in enumerate(read(args.exclusions).splitlines(), 1):
     if not entry.strip() or entry.startswith("#"):

@@ -477,6 +477,47 @@ module tmu_tg_cal
                 outcome_valid && !is_compare_phase(decide_phase_q) |-> c0_written[pin], clk_i,
                 rst_ni)
 `endif
+
+    // Outcome of each phase
+    `TMU_COVER(c_c0_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_C0), clk_i, rst_ni)
+    `TMU_COVER(c_c0_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_C0), clk_i, rst_ni)
+    `TMU_COVER(c_c0_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_C0), clk_i, rst_ni)
+    `TMU_COVER(c_c1_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_C1), clk_i, rst_ni)
+    `TMU_COVER(c_c1_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_C1), clk_i, rst_ni)
+    `TMU_COVER(c_c1_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_C1), clk_i, rst_ni)
+    `TMU_COVER(c_e0_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_E0), clk_i, rst_ni)
+    `TMU_COVER(c_e0_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_E0), clk_i, rst_ni)
+    `TMU_COVER(c_e0_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_E0), clk_i, rst_ni)
+    `TMU_COVER(c_e1_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_E1), clk_i, rst_ni)
+    `TMU_COVER(c_e1_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_E1), clk_i, rst_ni)
+    `TMU_COVER(c_e1_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_E1), clk_i, rst_ni)
+    `TMU_COVER(c_e2_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_E2), clk_i, rst_ni)
+    `TMU_COVER(c_e2_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_E2), clk_i, rst_ni)
+    `TMU_COVER(c_e2_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_E2), clk_i, rst_ni)
+    `TMU_COVER(c_e3_written, outcome_valid && (outcome == CAL_WRITTEN)
+               && (decide_phase_q == PH_E3), clk_i, rst_ni)
+    `TMU_COVER(c_e3_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
+               && (decide_phase_q == PH_E3), clk_i, rst_ni)
+    `TMU_COVER(c_e3_range, outcome_valid && (outcome == CAL_RANGE)
+               && (decide_phase_q == PH_E3), clk_i, rst_ni)
+    `TMU_COVER(c_not_found_early, outcome_valid && (decide_step_q == STEP_FIRST), clk_i, rst_ni)
+    `TMU_COVER(c_not_found_late, outcome_valid && (decide_step_q == STEP_LAST) && !found, clk_i,
+               rst_ni)
   end
 
   // ==========================================================================
@@ -646,5 +687,8 @@ module tmu_tg_cal
 
   `TMU_COVER(c_range, range_report != '0, clk_i, rst_ni)
   `TMU_COVER(c_abort_in_search, abort_i && engine_q == ENGINE_ISSUE, clk_i, rst_ni)
+
+  `TMU_COVER(c_ref_rise, ref_event_o.valid && (ref_event_o.action == ACT_HIGH), clk_i, rst_ni)
+  `TMU_COVER(c_ref_fall, ref_event_o.valid && (ref_event_o.action == ACT_LOW), clk_i, rst_ni)
 
 endmodule

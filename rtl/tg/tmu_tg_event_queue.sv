@@ -187,4 +187,9 @@ module tmu_tg_event_queue
   `TMU_ASSERT(a_fire_cycle, event_o.valid |-> event_cycle_q == now_i, clk_i, rst_ni)
   `TMU_ASSERT(a_flush_clears, flush_i |=> !event_o.valid && count_q == '0, clk_i, rst_ni)
 
+
+  `TMU_COVER(c_at_depth, full, clk_i, rst_ni)
+  `TMU_COVER(c_bypass, bypass, clk_i, rst_ni)
+  `TMU_COVER(c_cycle_wrap, take && (offer_cycle_i < now_i), clk_i, rst_ni)
+
 endmodule

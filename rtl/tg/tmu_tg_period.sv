@@ -557,4 +557,25 @@ module tmu_tg_period
   `TMU_COVER(c_abort_after_last, abort && last_seen_q, clk_i, rst_ni)
   `TMU_COVER(c_cal_done, cal_done, clk_i, rst_ni)
 
+
+  // Starts, aborts and run ends
+  `TMU_COVER(c_period_longest, issue_run && (fifo_out_data.period_less_one
+             == PERIOD_W'({PERIOD_W{1'b1}} - PERIOD_MIN)), clk_i, rst_ni)
+  `TMU_COVER(c_start_input_run, (state_q == ST_ARMED) && start_i && !cmd_i.start && !abort_cmd,
+             clk_i, rst_ni)
+  `TMU_COVER(c_start_input_cal, (state_q == ST_CAL_ARMED) && start_i && !cmd_i.start
+             && !abort_cmd, clk_i, rst_ni)
+  `TMU_COVER(c_start_both, (run_start || cal_start) && cmd_i.start && start_i, clk_i, rst_ni)
+  `TMU_COVER(c_start_in_drain, (state_q == ST_DRAINING) && start_i, clk_i, rst_ni)
+  `TMU_COVER(c_abort_idle, abort_cmd && (state_q == ST_IDLE), clk_i, rst_ni)
+  `TMU_COVER(c_abort_armed, abort_cmd && (state_q == ST_ARMED), clk_i, rst_ni)
+  `TMU_COVER(c_abort_running, abort_cmd && running, clk_i, rst_ni)
+  `TMU_COVER(c_abort_draining, abort_cmd && (state_q == ST_DRAINING), clk_i, rst_ni)
+  `TMU_COVER(c_abort_cal_armed, abort_cmd && (state_q == ST_CAL_ARMED), clk_i, rst_ni)
+  `TMU_COVER(c_abort_calibrating, abort_cmd && calibrating, clk_i, rst_ni)
+  `TMU_COVER(c_abort_err_run, abort_err_d.valid && running, clk_i, rst_ni)
+  `TMU_COVER(c_abort_err_cal, abort_err_d.valid && calibrating, clk_i, rst_ni)
+  `TMU_COVER(c_error_after_end, (state_q == ST_IDLE) && fatal_i, clk_i, rst_ni)
+  `TMU_COVER(c_offer_after_end, running && end_taken_q && vec_valid_i, clk_i, rst_ni)
+
 endmodule

@@ -735,4 +735,69 @@ module tmu_tg_pin
   `TMU_ASSERT(a_one_sample_lane, !(checking && due[LANE_C0] && due[LANE_C1] && due_tag[LANE_C0].cal
               && due_tag[LANE_C1].cal), clk_i, rst_ni)
 
+
+  // Formats, compare modes and pin codes
+  `TMU_COVER(c_format_nrz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_NRZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_rz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_RZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_ro, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_RO), clk_i, rst_ni)
+  `TMU_COVER(c_format_sbc, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_SBC), clk_i, rst_ni)
+  `TMU_COVER(c_strobe_low, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_LOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_high, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_HIGH), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_mid, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_MID), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_fail, outcome_q[LANE_C0].valid && outcome_q[LANE_C0].fail, clk_i, rst_ni)
+  `TMU_COVER(c_window_low, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_LOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_high, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_HIGH), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_mid, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_MID), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_glitch, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && return_i[LANE_C1].glitch, clk_i, rst_ni)
+  `TMU_COVER(c_mask_off, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_MASK)
+             && drive_on_q, clk_i, rst_ni)
+  `TMU_COVER(c_compare_off, vector_q.valid && !vector_q.cal && is_compare(vector_q.code)
+             && drive_on_q, clk_i, rst_ni)
+  `TMU_COVER(c_keep, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_KEEP), clk_i, rst_ni)
+  `TMU_COVER(c_reserved_code, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_RSVD),
+             clk_i, rst_ni)
+
+  // Deskew at the ends of its range
+  `TMU_COVER(c_deskew_drive_min, vector_q.valid && !vector_q.cal && place[CH_E1]
+             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_drive_max, vector_q.valid && !vector_q.cal && place[CH_E1]
+             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_compare_min, vector_q.valid && !vector_q.cal && place[CH_C0]
+             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_compare_max, vector_q.valid && !vector_q.cal && place[CH_C0]
+             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
+
+  // Error causes
+  `TMU_COVER(c_timing_order, timing_err_d.valid && (timing_err_d.cause == CAUSE_ORDER), clk_i,
+             rst_ni)
+  `TMU_COVER(c_timing_full, timing_err_d.valid && (timing_err_d.cause == CAUSE_FULL), clk_i, rst_ni)
+  `TMU_COVER(c_timing_window, timing_err_d.valid && (timing_err_d.cause == CAUSE_WINDOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_unexpected_c0, checking && !due[LANE_C0] && return_i[LANE_C0].valid, clk_i, rst_ni)
+  `TMU_COVER(c_unexpected_c1, checking && !due[LANE_C1] && return_i[LANE_C1].valid, clk_i, rst_ni)
+  `TMU_COVER(c_missing_c0, checking && due[LANE_C0] && !return_i[LANE_C0].valid, clk_i, rst_ni)
+  `TMU_COVER(c_missing_c1, checking && due[LANE_C1] && !return_i[LANE_C1].valid, clk_i, rst_ni)
+
+  // Calibration sample vector of a pin whose C0 search was not written
+  `TMU_COVER(c_cal_drive_skipped, vector_q.valid && vector_q.cal && vector_q.sample
+             && !vector_q.active && (vector_q.phase != PH_C0) && (vector_q.phase != PH_C1),
+             clk_i, rst_ni)
+
 endmodule

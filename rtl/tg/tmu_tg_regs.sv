@@ -888,4 +888,12 @@ module tmu_tg_regs
   `TMU_COVER(c_timing_before_rob, rank_grant[RANK_TIMING_FIRST] && rank_req[RANK_ROB], clk_i,
              rst_ni)
 
+  `TMU_COVER(c_abort_with_error, errors_i[SRC_ABORT].valid && !$onehot(rank_req), clk_i, rst_ni)
+  `TMU_COVER(c_access_after_reset, access && !$past(pready_q), clk_i, rst_ni)
+  `TMU_COVER(c_write_no_strobe, access && pwrite_i && (pstrb_i == '0), clk_i, rst_ni)
+  `TMU_COVER(c_drain_table_refused, access && busy_error && (state_i == ST_DRAINING), clk_i,
+             rst_ni)
+  `TMU_COVER(c_drain_arm_refused, access && pwrite_i && sel_q[SEL_CTRL] && cmd_bits[CMD_ARM]
+             && cmd_refused && (state_i == ST_DRAINING), clk_i, rst_ni)
+
 endmodule

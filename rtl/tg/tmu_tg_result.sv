@@ -303,4 +303,8 @@ module tmu_tg_result
   end
 `endif
 
+
+  `TMU_COVER(c_rob_near_full, outstanding_q == RobFull - 1'b1, clk_i, rst_ni)
+  `TMU_COVER(c_rob_at_depth, rob_full, clk_i, rst_ni)
+
 endmodule

@@ -1911,6 +1911,30 @@ CASES = [
 ]
 
 
+
+# ============================================================================
+# Cases for cover points that the cases above leave open
+# ============================================================================
+def case_cal_drive_outcomes():
+    case = Case("tg_cal_drive_outcomes", ["Calibration with every drive phase not found on one pin and out of range "
+                                          "on another, 16 samples."], seed=31, jitter=2000)
+    random_skews(case, 0, seeded_rng("tg_cal_drive_outcomes"))
+    case.skew(0, 0, E0, 3_300_000)
+    case.skew(0, 0, E1, 6_000_000)
+    case.skew(0, 1, E2, -3_300_000)
+    case.skew(0, 1, E3, 6_000_000)
+    case.skew(0, 2, E0, -6_000_000)
+    case.skew(0, 2, E1, -3_300_000)
+    case.skew(0, 3, E2, 6_000_000)
+    case.skew(0, 3, E3, 3_300_000)
+    expect = {(0, E0): "range", (0, E1): "not found", (1, E2): "range", (1, E3): "not found",
+              (2, E0): "not found", (2, E1): "range", (3, E2): "not found", (3, E3): "range"}
+    calibration(case, [0], samples=0, expect={0: expect})
+    return case
+
+
+CASES += [case_cal_drive_outcomes]
+
 def main():
     parser = argparse.ArgumentParser(description="Write the timing generator case files.")
     parser.add_argument("--out", default=CASE_DIR, help="output folder")
