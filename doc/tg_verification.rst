@@ -795,9 +795,10 @@ merges them and reports on the sources of ``rtl/tg.f``, so the shared cells
 are counted as the timing generator uses them. The report fails below 90% of
 lines or of branches, on a cover point of section 9.2 that is not hit, on a
 case without coverage data that is not a known issue, and on any failed run.
-The unit test build is the longest step, at two to four minutes with two
-compile jobs, and the cases build and run beside it on two compile jobs and
-four simulations.
+The unit test is built and run beside the cases, each build with two compile
+jobs, and the cases run four at a time. The longest cases are
+``tg_period_wrap`` and ``tg_probe_cycle_wrap``, which pass cycle 2^20 and
+take about 90 s each.
 
 Exclusions are listed with their reasons in
 ``dv/tg/coverage/exclusions.txt``. Every simulation starts from random
@@ -915,3 +916,26 @@ them.
      - ``tg_cal_found``
    * - calibration completed, and aborted in its search
      - ``tg_cal_found``, ``tg_cal_abort``
+
+9.3 Results
+-----------
+
+``make coverage-tg`` with ``SEED`` 1 gave the results of the following
+table on a shared 8-core machine. No line or branch is left uncovered.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - lines
+     - 1,173 of 1,173 (100%)
+   * - branches
+     - 429 of 429 (100%)
+   * - cover points
+     - 41 of 41, with 95 cover statements
+   * - excluded
+     - the package, and 5 lines of the period generator, the pin slice and
+       the register file
+   * - run time
+     - 2 min 51 s from an empty build folder, 78 cases and 1 unit test

@@ -242,6 +242,7 @@ RTL of this tree.
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
 | top-level cases against the reference model | | 56 of 56 pass | `make test-tg` |
 | cells after synthesis | | 127,530 and 8 macros, 30,084 um^2 | `make synth-tg` |
+| line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points | `make coverage-tg` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +669.5 ps and +884.4 ps | `make synth-tg` |
 
 The synthesis figures are for the whole block before placement, with ideal
@@ -265,7 +266,7 @@ laid out.
 | `doc/verification.rst` | measurement unit: test plan, reference model, testbench, cases |
 | `sw/tmu_regs.h` | register header for software |
 | `doc/tg_interface.rst` | timing generator: ports, registers, time arithmetic, events, results, errors, calibration |
-| `doc/tg_verification.rst` | timing generator: reference model, testbench, cases, targets |
+| `doc/tg_verification.rst` | timing generator: reference model, testbench, cases, targets, coverage |
 | `sw/tmu_tg_regs.h` | timing generator register header for software |
 
 ## Running
@@ -276,7 +277,7 @@ scripts), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `test` and `mutants` |
+| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `test` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` and `rtl/tg.f` |
 | `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
 | `make test` | unit tests and every top-level case of both blocks against their reference models |
@@ -286,6 +287,7 @@ scripts), with Python 3 and NumPy.
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | deliberate one-line faults, each run against its test |
 | `make coverage` | line, branch and cover-point coverage of every test |
+| `make coverage-tg` | the same for the timing generator, over its cases and its unit test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
 | `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
