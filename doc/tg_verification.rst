@@ -768,6 +768,9 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_cal_drive_outcomes``
      - each drive phase not found on one pin and out of range on another, 16
        samples (section 11.3)
+   * - ``tg_channel_idle_long``
+     - E0, E2 and C0 used by the first and the tenth vector of a run at the
+       largest period, more than 2^19 cycles apart (sections 4.2, 8.2)
    * - ``tg_rate``
      - 2,400 vectors at P = T, pins 0 to 3 in SBC format, pins 4 to 7 in window
        compare, the source always valid. Measured by
@@ -938,4 +941,5 @@ table on a shared 8-core machine. No line or branch is left uncovered.
      - the package, and 5 lines of the period generator, the pin slice and
        the register file
    * - run time
-     - 2 min 51 s from an empty build folder, 78 cases and 1 unit test
+     - 2 min 53 s from an empty build folder, 79 cases (one a known issue)
+       and 1 unit test

@@ -1933,7 +1933,31 @@ def case_cal_drive_outcomes():
     return case
 
 
-CASES += [case_cal_drive_outcomes]
+
+def case_channel_idle_long():
+    case = Case("tg_channel_idle_long", ["E0, E2 and C0 used by the first vector of a run and next by the tenth, more "
+                                         "than 2^19 cycles later, at the largest period."])
+    case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), 0], SBC))
+    case.program_set(0, 1, uniform_set(0xFFFF_FFFF, [0, steps(2), 0, 0, 0, 0], NRZ))
+    edges = [D1, D0, D1, D0, CH, CL, CM, CH]
+    middle = [D0, D1, D0, D1, KEEP, KEEP, KEEP, KEEP]
+    vectors = [(0, edges, False)] + [(1, middle, False) for _ in range(8)]
+    vectors += [(0, edges, False), (1, middle, True)]
+    case.arm(0, vectors)
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, vectors)
+    first = {(e.pin, e.chan): e.cycle for e in tracker.vectors[0]["events"]}
+    again = {(e.pin, e.chan): e.cycle for e in tracker.vectors[9]["events"]}
+    if min(again[key] - first[key] for key in again if key[1] in (E0, E2, C0)) < 1 << 19:
+        raise ValueError("tg_channel_idle_long: a channel is idle for less than 2^19 cycles")
+    if tracker.end() >= 1 << 20:
+        raise ValueError("tg_channel_idle_long: the run passes cycle 2^20")
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+CASES += [case_cal_drive_outcomes, case_channel_idle_long]
 
 def main():
     parser = argparse.ArgumentParser(description="Write the timing generator case files.")
