@@ -272,7 +272,8 @@ module tmu_tg_top
   `TMU_ASSERT(a_result_in_run, res_valid_o |-> (state == ST_RUNNING || state == ST_DRAINING),
               clk_i, rst_n)
 
-  // The reset disables every other check, so these take no disable condition
+  // Resets in each state. These take no disable condition, because the reset
+  // is the event they count.
   `TMU_COVER(c_reset_armed, (state == ST_ARMED) ##1 !rst_n, clk_i, 1'b1)
   `TMU_COVER(c_reset_running, (state == ST_RUNNING) ##1 !rst_n, clk_i, 1'b1)
   `TMU_COVER(c_reset_calibrating, (state == ST_CALIBRATING) ##1 !rst_n, clk_i, 1'b1)

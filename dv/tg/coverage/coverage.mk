@@ -12,8 +12,9 @@ TG_COV_VFLAGS    := --coverage-line --coverage-user
 # unit fragment has added its targets
 TG_COV_UNIT_TESTS = $(filter test-tg-%,$(UNIT_TESTS))
 
-# As in the first block, the unit fragments take VSIM_FLAGS and VSIM_RUN from
-# the command line of a second make, and $@ is left for that make to expand.
+# The unit fragments take VSIM_FLAGS and VSIM_RUN from the command line of a
+# second make, and $@ is left for that make to expand, which gives one
+# coverage file per unit test.
 TG_COV_VSIM_FLAGS = $(subst -j $(JOBS),-j $(TG_COV_JOBS),$(VSIM_FLAGS)) $(TG_COV_VFLAGS)
 TG_COV_VSIM_RUN   = $(VSIM_RUN) +verilator+coverage+file+$(TG_COV_DIR)/dat/unit/$$@.dat
 
