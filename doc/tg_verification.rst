@@ -798,14 +798,15 @@ merges them and reports on the sources of ``rtl/tg.f``, so the shared cells
 are counted as the timing generator uses them. The report fails below 90% of
 lines or of branches, on a cover point of section 9.2 that is not hit, on a
 case without coverage data that is not a known issue, and on any failed run.
+A failing case listed in ``dv/tg/known_issues.txt`` does not fail the run.
 The unit test is built and run beside the cases, each build with two compile
 jobs, and the cases run four at a time. The longest cases are
 ``tg_period_wrap`` and ``tg_probe_cycle_wrap``, which pass cycle 2^20 and
 take about 90 s each.
 
 Exclusions are listed with their reasons in
-``dv/tg/coverage/exclusions.txt``. Every simulation starts from random
-initial state, so the combinational logic is evaluated once at time 0 on
+``dv/tg/coverage/exclusions.txt``. Because every simulation starts from
+random initial state, the combinational logic is evaluated once at time 0 on
 random register values. A branch reached only in this way is counted as hit,
 which is why the recovery branch of the run state register is excluded
 rather than left in the totals.
@@ -816,7 +817,7 @@ them must be hit. The statements of the reset cover point take no disable
 condition, because the reset is what they observe.
 
 Timing error cause 0 (past) has no cover point. A vector issued in cycle i
-has t0 ≥ i + 5, and with offsets of 0 or more and deskew of -T or more its
+has t0 ≥ i + 5 (section 4.3 of the specification), and with offsets of 0 or more and deskew of -T or more its
 earliest edge fires in cycle i + 4, after the entry cycle i + 3. The past
 check therefore cannot fail at the top, and the pin slice unit test does not
 produce it either.
