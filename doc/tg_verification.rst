@@ -516,8 +516,9 @@ of them tests that reading.
    * - end of a calibration
      - no driver-off event, the driver state is off
    * - fire cycle comparisons
-     - modulo 2^20 as written, so a channel left unused for 2^19 cycles or more
-       fails the order check on its next event
+     - kept as absolute cycles in the model. The order check is made only
+       against an event still pending, so a channel left unused for 2^19
+       cycles or more takes its next event
 
 6. Checker
 ==========
@@ -567,7 +568,7 @@ values worked out by hand from the specification.
    * - ``test_results_rule``
      - result cycle rule of the reorder buffer
    * - ``test_queue``
-     - past, order and full checks, modulo 2^20 comparison
+     - past, order and full checks
    * - ``test_lead_and_issue``
      - first issue in cycle s + 1, events at t0 + offset, deskew -0.3 T at
        P = 1.1 T without a timing error

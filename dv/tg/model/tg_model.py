@@ -151,10 +151,12 @@ class EventQueue:
 
     def check(self, entry, fire):
         """Cause of the first failing check for an event offered in cycle entry, else None."""
-        if cycle_diff(fire, entry) <= 0:
+        # Fire cycles are kept absolute here. The design compares them modulo
+        # 2^20, which agrees because an offered event lies less than 2^17
+        # cycles ahead and order is checked only against a pending event.
+        if fire <= entry:
             return CAUSE_PAST
-        if self.last is not None and cycle_diff(self.last, entry) > 0 \
-                and cycle_diff(fire, self.last) <= 0:
+        if self.last is not None and self.last > entry and fire <= self.last:
             return CAUSE_ORDER
         if sum(1 for pending in self.pending if pending > entry) >= QUEUE_DEPTH:
             return CAUSE_FULL
