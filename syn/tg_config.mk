@@ -58,7 +58,9 @@ export MACRO_PLACE_HALO     = 2 2
 export NUM_CORES           ?= $(shell nproc)
 export TNS_END_PERCENT      = 100
 export SETUP_SLACK_MARGIN   = 20
-export HOLD_SLACK_MARGIN    = 10
+# A margin of 10 ps left three fast-corner hold endpoints of the pin slice
+# at -4.3 ps after routing, so hold is repaired with more room here.
+export HOLD_SLACK_MARGIN    = 30
 
 # Reports of both corners after extraction
 export POST_FINAL_REPORT_TCL = $(TMU_ROOT)/syn/pnr_corners.tcl
