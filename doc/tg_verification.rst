@@ -597,9 +597,9 @@ values worked out by hand from the specification.
 8. Cases
 ========
 
-The cases are in ``dv/tg/tests/cases``. Every case except ``smoke`` is
-written by ``dv/tg/tests/gen_cases.py`` from fixed seeds and committed with
-it, and ``gen_cases.py --check`` fails when a committed file differs from the
+The cases are in ``dv/tg/tests/cases``. Every case except ``smoke`` and the
+stress cases of section 8.1 is written by ``dv/tg/tests/gen_cases.py`` from
+fixed seeds and committed with it, and ``gen_cases.py --check`` fails when a committed file differs from the
 generator's output. A case holds stimulus only.
 
 The generator keeps its own copy of the time rules of the specification
