@@ -17,11 +17,11 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test unit top formal mutants clean
+.PHONY: all ci lint elab test unit top formal mutants mutants-tg clean
 all: lint elab test
 
 # Everything CI runs on a landing
-ci: lint elab formal coverage test mutants
+ci: lint elab formal coverage test mutants mutants-tg
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -35,6 +35,7 @@ TOP_TESTS  :=
 -include dv/gate/gate.mk
 -include dv/tg/tg.mk
 -include dv/tg/unit/*/unit.mk
+-include dv/tg/mutants/mutants.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
@@ -60,6 +61,10 @@ elab:
 # ----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) scripts/mutants_run.py -j $(JOBS)
+
+mutants-tg:
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/tg/mutants --list $(TG_F) \
+	    --top tmu_tg_top --work $(BUILD)/mutants_tg
 
 clean:
 	rm -rf $(BUILD)

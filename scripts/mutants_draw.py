@@ -16,7 +16,6 @@ import re
 import subprocess
 import sys
 
-TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 HEADER = "id\tfile\tline\tclass\toperator\told\tnew\ttest\n"
 
 # Fixed operator list, tried in this order on a drawn line
@@ -36,6 +35,15 @@ OPERATORS = [
     ("drop-invert", r"~(?![&|^])", ""),
     ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
 ]
+
+# A split draw counts a line as control when it branches, sets a one-bit flag
+# or names a control signal, and leaves loop headers and declarations out
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|=\s*1'b[01]\s*;|valid|ready|state|flush|abort|full|empty|ptr|"
+                     r"head|tail|err|issue|take|push|pop|done|busy|sel|cause|idle|clear|alloc|drain|step|"
+                     r"phase|due|pending|stall|timer|searching|update|decide|checking|fired|bypass|place|"
+                     r"drive_on|last|start|arm|running|req|stored|past\b|order\b|written|sample|grant|irq|"
+                     r"strob|cmd|level_d|_en\b|\ben\b|\bwe\b")
+NEITHER = re.compile(r"^\s*(for\s*\(|\w+(\s*\[[^\]]*\])+\s+\w+(\s*\[[^\]]*\])*\s*;)")
 
 SKIP = re.compile(r"^\s*(\w+\s*:\s*assert|//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"logic|typedef|function|endfunction|assert|cover|\))")
@@ -65,10 +73,17 @@ def main():
     parser.add_argument("--klass", choices=["control", "data"], required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--seed", default="tynset-mutants")
+    parser.add_argument("--table-dir", default="dv/mutants", help="folder of the mutant table")
+    parser.add_argument("--split", action="store_true",
+                        help="draw only lines of the given class, control when CONTROL matches")
     args = parser.parse_args()
 
     path = pathlib.Path(args.file)
+    table_dir = pathlib.Path(args.table_dir)
     pool = candidates(path)
+    if args.split:
+        pool = [row for row in pool if not NEITHER.match(row[1])
+                and bool(CONTROL.search(row[1].split("//")[0])) == (args.klass == "control")]
     if len(pool) < args.count:
         sys.exit(f"{path}: only {len(pool)} candidate lines")
 
@@ -80,20 +95,21 @@ def main():
     picked = subprocess.run(["shuf", "-n", str(args.count), f"--random-source={source}"],
                             input=listing, capture_output=True, text=True, check=True)
 
-    if not TABLE.exists():
-        TABLE.write_text("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the tree, never to the product.\n" + HEADER)
-    existing = [line for line in TABLE.read_text().splitlines()
+    table = table_dir / "mutants.tsv"
+    if not table.exists():
+        table.write_text("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the tree, never to the product.\n" + HEADER)
+    existing = [line for line in table.read_text().splitlines()
                 if line.strip() and not line.startswith(("#", "id\t"))]
-    removed = pathlib.Path("dv/mutants/removed.tsv")
+    removed = table_dir / "removed.tsv"
     if removed.exists():
         existing += [line for line in removed.read_text().splitlines()[1:] if line.strip()]
     numbers = [int(line.split("\t")[0][1:]) for line in existing]
     next_id = max(numbers, default=0) + 1
-    with TABLE.open("a") as table:
+    with table.open("a") as rows:
         for index in picked.stdout.split():
             number, text, name, pattern, replacement = pool[int(index)]
             mutated = re.sub(pattern, replacement, text, count=1)
-            table.write(f"M{next_id:02d}\t{path}\t{number}\t{args.klass}\t{name}\t"
+            rows.write(f"M{next_id:02d}\t{path}\t{number}\t{args.klass}\t{name}\t"
                         f"{text.strip()}\t{mutated.strip()}\t{args.test}\n")
             next_id += 1
 

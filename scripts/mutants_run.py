@@ -13,13 +13,14 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
-TABLE = pathlib.Path("dv/mutants/mutants.tsv")
-WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
-EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
+TABLE_DIR = pathlib.Path("dv/mutants")
+FILE_LIST = "rtl/tmu.f"
+TOP = "tmu_top"
 EQY_SCRIPT = """[gold]
 read_slang -D SYNTHESIS -f {gold} --top {top}
 prep -top {top}
@@ -62,7 +63,7 @@ def run_one(row, timeout):
     target.write_text("".join(lines))
 
     # The shipped front end must accept the mutated tree
-    check = subprocess.run(["slang", "--top", "tmu_top", "-f", "rtl/tmu.f", "-q"], cwd=tree,
+    check = subprocess.run(["slang", "--top", TOP, "-f", FILE_LIST, "-q"], cwd=tree,
                            capture_output=True, text=True)
     if check.returncode != 0:
         (WORK / f"{ident}.log").write_text(check.stdout + check.stderr)
@@ -76,6 +77,17 @@ def run_one(row, timeout):
     (WORK / f"{ident}.log").write_text(log)
     if result.returncode == 0:
         return ident, "SURVIVED", ""
+
+    # Case runs list each failed case with its reason. A failed build or a
+    # wall-clock time-out of a case is no kill, every other reason is.
+    reasons = re.findall(r"^FAIL  \S+: (.*)$", log, re.MULTILINE)
+    if reasons:
+        if any(not reason.startswith(("testbench build failed", "wall-clock time-out"))
+               for reason in reasons):
+            return ident, "KILLED", ""
+        if any(reason.startswith("wall-clock time-out") for reason in reasons):
+            return ident, "TIMEOUT", ""
+        return ident, "NO-BUILD", ""
     if "V e r i l a t i o n   R e p o r t" not in log and "DONE (" not in log:
         return ident, "NO-BUILD", ""
     return ident, "KILLED", ""
@@ -89,7 +101,7 @@ def prove_equivalent(ident, path, timeout):
     root = pathlib.Path.cwd()
     gold_list = []
     gate_list = []
-    for entry in pathlib.Path("rtl/tmu.f").read_text().split():
+    for entry in pathlib.Path(FILE_LIST).read_text().split():
         if entry.startswith("+incdir+"):
             include = "+incdir+" + str(root / entry[len("+incdir+"):])
             gold_list.append(include)
@@ -112,24 +124,35 @@ def prove_equivalent(ident, path, timeout):
 
 
 def main():
+    global FILE_LIST, TOP, WORK
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--table-dir", default=str(TABLE_DIR), help="folder of the mutant tables")
+    parser.add_argument("--list", default=FILE_LIST, help="file list of the slang check and the proof")
+    parser.add_argument("--top", default=TOP, help="top of the slang check")
+    parser.add_argument("--work", default=str(WORK), help="folder of the mutated copies")
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     args = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+    FILE_LIST, TOP, WORK = args.list, args.top, pathlib.Path(args.work)
+    table_dir = pathlib.Path(args.table_dir)
+    table = table_dir / "mutants.tsv"
+    waivers = table_dir / "waivers.tsv"
+    equivalent_list = table_dir / "equivalent.tsv"
+
+    rows = [line.split("\t") for line in table.read_text().splitlines()
             if line.strip() and not line.startswith(("#", "id\t"))]
     if args.ids:
         rows = [row for row in rows if row[0] in args.ids]
     waived = set()
-    if WAIVERS.exists():
-        waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line}
+    if waivers.exists():
+        waived = {line.split("\t")[0] for line in waivers.read_text().splitlines()[1:] if line}
     WORK.mkdir(parents=True, exist_ok=True)
 
     equivalent = set()
-    if EQUIVALENT.exists():
-        equivalent = {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()[1:]
+    if equivalent_list.exists():
+        equivalent = {line.split("\t")[0] for line in equivalent_list.read_text().splitlines()[1:]
                       if line}
     paths = {row[0]: row[1] for row in rows}
 
