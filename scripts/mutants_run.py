@@ -34,7 +34,17 @@ use sby
 depth 2
 engine smtbmc yices
 """
+
+# Optional first strategy: a quick yosys sat per partition, sby for the rest
+EQY_SAT = """[strategy sat]
+use sat
+depth 2
+timeout {timeout}
+
+"""
 WORK = pathlib.Path("build/mutants")
+EQY_JOBS = 0
+SAT_TIMEOUT = 0
 
 
 def run_one(row, timeout):
@@ -111,10 +121,14 @@ def prove_equivalent(ident, path, timeout):
             gate_list.append(str((tree / entry).resolve() if entry == path else root / entry))
     (WORK / f"{ident}_gold.f").write_text("\n".join(gold_list) + "\n")
     (WORK / f"{ident}_gate.f").write_text("\n".join(gate_list) + "\n")
-    config.write_text(EQY_SCRIPT.format(gold=(WORK / f"{ident}_gold.f").resolve(),
-                                        gate=(WORK / f"{ident}_gate.f").resolve(), top=top))
+    script = EQY_SCRIPT.format(gold=(WORK / f"{ident}_gold.f").resolve(),
+                               gate=(WORK / f"{ident}_gate.f").resolve(), top=top)
+    if SAT_TIMEOUT:
+        script = script.replace("[strategy sby]", EQY_SAT.format(timeout=SAT_TIMEOUT) + "[strategy sby]")
+    config.write_text(script)
+    jobs = ["-j", str(EQY_JOBS)] if EQY_JOBS else []
     try:
-        result = subprocess.run(["eqy", "-f", str(config), "-d", str(WORK / f"{ident}_eqy")],
+        result = subprocess.run(["eqy", "-f", str(config), "-d", str(WORK / f"{ident}_eqy")] + jobs,
                                 capture_output=True, text=True, timeout=timeout,
                                 env={**os.environ, "TMPDIR": "/tmp"})
     except subprocess.TimeoutExpired:
@@ -124,7 +138,7 @@ def prove_equivalent(ident, path, timeout):
 
 
 def main():
-    global FILE_LIST, TOP, WORK
+    global FILE_LIST, TOP, WORK, EQY_JOBS, SAT_TIMEOUT
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
@@ -132,10 +146,14 @@ def main():
     parser.add_argument("--list", default=FILE_LIST, help="file list of the slang check and the proof")
     parser.add_argument("--top", default=TOP, help="top of the slang check")
     parser.add_argument("--work", default=str(WORK), help="folder of the mutated copies")
+    parser.add_argument("--eqy-jobs", type=int, default=0, help="parallel partitions of one proof")
+    parser.add_argument("--eqy-sat", type=int, default=0,
+                        help="seconds of yosys sat per partition before sby (default: sby only)")
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     args = parser.parse_args()
 
     FILE_LIST, TOP, WORK = args.list, args.top, pathlib.Path(args.work)
+    EQY_JOBS, SAT_TIMEOUT = args.eqy_jobs, args.eqy_sat
     table_dir = pathlib.Path(args.table_dir)
     table = table_dir / "mutants.tsv"
     waivers = table_dir / "waivers.tsv"
