@@ -21,7 +21,7 @@ VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 all: lint elab test
 
 # Everything CI runs on a landing
-ci: lint elab formal coverage test mutants mutants-tg
+ci: lint elab formal coverage coverage-tg test mutants mutants-tg
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -35,6 +35,7 @@ TOP_TESTS  :=
 -include dv/gate/gate.mk
 -include dv/tg/tg.mk
 -include dv/tg/unit/*/unit.mk
+-include dv/tg/coverage/coverage.mk
 -include dv/tg/mutants/mutants.mk
 
 unit: $(UNIT_TESTS)
@@ -111,6 +112,21 @@ synth-tg:
 	STA_SDC=$(abspath syn/tg.sdc) STA_REPORTS=$(TG_SYN_BUILD)/sta \
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(TG_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(TG_SYN_BUILD) --top tmu_tg_top --nickname tg
+
+# Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
+TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
+
+pnr-tg-%:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(TG_PNR_HOME)/$*
+	mkdir -p $(TG_PNR_HOME)/$*/src
+	cp -r rtl $(TG_PNR_HOME)/$*/src/
+	git log -1 --format='%H %s' > $(TG_PNR_HOME)/$*/src/commit.txt
+	git status --porcelain -- rtl >> $(TG_PNR_HOME)/$*/src/commit.txt
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	  WORK_HOME=$(TG_PNR_HOME)/$* TG_UNIT=$* TMU_SRC=$(TG_PNR_HOME)/$*/src finish \
+	  > $(TG_PNR_HOME)/$*/flow.log 2>&1 || { echo "FAIL: flow stopped for $*, see $(TG_PNR_HOME)/$*/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(TG_PNR_HOME) $*
 
 # ----------------------------------------------------------------------------
 # Layout of every unit on ASAP7
