@@ -945,3 +945,134 @@ table on a shared 8-core machine. No line or branch is left uncovered.
    * - run time
      - 2 min 53 s from an empty build folder, 79 cases (one a known issue)
        and 1 unit test
+
+10. Mutants
+===========
+
+10.1 Table
+----------
+
+``dv/tg/mutants/mutants.tsv`` holds 30 deliberate test bugs in the timing
+generator RTL. Each row is one line of one unit with its old text, its new
+text, the operator that made it and the make target that must fail on it. A
+row is only ever applied to a copy of the tree. ``scripts/mutants_draw.py
+--split`` drew the lines with ``shuf`` from a fixed random source and took
+each fault from the fixed operator list of the first block's table. The
+draws were spread over the units by size and split evenly between control
+and data logic, as given in the following table.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - Unit
+     - Control
+     - Data
+     - Target
+   * - ``tmu_tg_pin``
+     - 3
+     - 3
+     - ``test-tg-pin``
+   * - ``tmu_tg_event_queue``
+     - 1
+     - 1
+     - ``test-tg-pin``
+   * - ``tmu_tg_edge_calc``
+     - 0
+     - 1
+     - ``test-tg-pin``
+   * - ``tmu_tg_regs``
+     - 3
+     - 4
+     - ``test-tg-regs-cases``
+   * - ``tmu_tg_period``
+     - 3
+     - 2
+     - ``test-tg-run-cases``
+   * - ``tmu_tg_result``
+     - 3
+     - 0
+     - ``test-tg-run-cases``
+   * - ``tmu_tg_cal``
+     - 2
+     - 4
+     - ``test-tg-cal-cases``
+
+A line counts as control when it branches (``if``, ``case`` or a
+conditional operator), assigns a one-bit constant, or names a control
+signal such as a valid, state, flush, pointer, error, step or phase (the
+``CONTROL`` pattern of the draw script). Every other line counts as data.
+Loop headers and declarations are not drawn. The result unit has no data
+line that an operator can change apart from two counters, so its three rows
+are control.
+
+A row follows its line by text, and its line number is the current one. A
+row whose line no longer exists, or whose mutated tree does not elaborate,
+leaves the table for ``dv/tg/mutants/removed.tsv``, and further draws only
+add rows. No row has left so far.
+
+10.2 Targets
+------------
+
+Each row names the cheapest target expected to fail on it, chosen before the
+first run. The targets are listed in the following table.
+
+.. list-table:: Mutant targets
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``test-tg-pin``
+     - pin slice unit test (section 3.5)
+   * - ``test-tg-regs-cases``
+     - 10 cases of registers, commands, interrupts and access checks
+   * - ``test-tg-run-cases``
+     - 29 cases of runs, issue, results and run errors
+   * - ``test-tg-cal-cases``
+     - 8 cases of calibration outcomes, aborts and resets
+
+The case lists are in ``dv/tg/mutants/mutants.mk``. Row M21 sets the period
+of the calibration vectors in the period generator. Its target was changed
+from ``test-tg-run-cases`` to ``test-tg-cal-cases`` after the first run,
+because no run case issues a calibration vector.
+
+A row is killed when its target fails on a check: a checker difference, an
+assertion, a ``FAIL`` line of the unit test or the cycle watchdog of a
+testbench. A failed build and a wall-clock time-out of a case are not kills.
+
+10.3 Results
+------------
+
+``make mutants-tg`` applies every row to its own copy of the tree under
+``build/mutants_tg``, checks that slang elaborates the copy with
+``tmu_tg_top`` as top, and runs the row's target there, ``JOBS`` rows at a
+time. A survivor listed in ``dv/tg/mutants/equivalent.tsv`` passes only when
+eqy proves the mutated unit equal to the original in the same run. Each
+partition is first given to yosys ``sat`` for up to 30 s and then to sby.
+A survivor listed in ``dv/tg/mutants/waivers.tsv`` passes with the reason
+given there. The results are given in the following table.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - rows
+     - 30 (15 control, 15 data)
+   * - killed
+     - 26
+   * - proved equal by eqy
+     - 2 (M09 and M14, a slice widened past the field it is assigned to)
+   * - waived
+     - 2 (M05, the tag of a drive queue that nothing reads, and M23, a reset
+       value cleared before the flag can be read)
+   * - survivors
+     - 0
+   * - run time
+     - 6 min 39 s with ``JOBS=6`` on a shared 8-core machine at a load of
+       about 12
+
+eqy cannot prove M05 because it matches the tied tag inputs of the four
+drive queues by name. It proves 2,739 of the 2,747 partitions of
+``tmu_tg_pin`` equal, and the eight left are those inputs. M23 is equal only
+in the context of the block, because the result unit alone takes its state
+as a free input.
