@@ -65,7 +65,7 @@ mutants:
 
 mutants-tg:
 	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/tg/mutants --list $(TG_F) \
-	    --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30
+	    --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30 --baseline
 
 clean:
 	rm -rf $(BUILD)

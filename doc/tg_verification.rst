@@ -1045,7 +1045,9 @@ testbench. A failed build and a wall-clock time-out of a case are not kills.
 ``make mutants-tg`` applies every row to its own copy of the tree under
 ``build/mutants_tg``, checks that slang elaborates the copy with
 ``tmu_tg_top`` as top, and runs the row's target there, ``JOBS`` rows at a
-time. A survivor listed in ``dv/tg/mutants/equivalent.tsv`` passes only when
+time. Every target is also run on an unmutated copy, and the run fails when
+one of them fails there, so a broken target cannot count as a kill. A
+survivor listed in ``dv/tg/mutants/equivalent.tsv`` passes only when
 eqy proves the mutated unit equal to the original in the same run. Each
 partition is first given to yosys ``sat`` for up to 30 s and then to sby.
 A survivor listed in ``dv/tg/mutants/waivers.tsv`` passes with the reason

@@ -46,6 +46,30 @@ WORK = pathlib.Path("build/mutants")
 EQY_JOBS = 0
 SAT_TIMEOUT = 0
 
+# Reasons of the case runner that show a check failing, the only kills
+CASE_KILLS = ("simulator exit code", "simulator reported", "checker found differences", "fail ",
+              "log does not end")
+
+
+def run_baseline(targets, timeout):
+    """Run every target on an unmutated copy, so that a broken target kills nothing."""
+    tree = WORK / "baseline"
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(".", tree, ignore=shutil.ignore_patterns("build", ".git"))
+    logs = []
+    for test in targets:
+        try:
+            result = subprocess.run(["make", "-C", str(tree), test, "BUILD=build", "JOBS=2"],
+                                    capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return f"{test} timed out on the unmutated tree"
+        logs.append(result.stdout + result.stderr)
+        (WORK / "baseline.log").write_text("".join(logs))
+        if result.returncode != 0:
+            return f"{test} fails on the unmutated tree"
+    return ""
+
 
 def run_one(row, timeout):
     ident, path, line, _, _, old, new, test = row
@@ -88,14 +112,13 @@ def run_one(row, timeout):
     if result.returncode == 0:
         return ident, "SURVIVED", ""
 
-    # Case runs list each failed case with its reason. A failed build or a
-    # wall-clock time-out of a case is no kill, every other reason is.
+    # Case runs list each failed case with its reason. Only a failed check
+    # kills. A failed build, a time-out or a missing file does not.
     reasons = re.findall(r"^FAIL  \S+: (.*)$", log, re.MULTILINE)
     if reasons:
-        if any(not reason.startswith(("testbench build failed", "wall-clock time-out"))
-               for reason in reasons):
+        if any(reason.startswith(CASE_KILLS) for reason in reasons):
             return ident, "KILLED", ""
-        if any(reason.startswith("wall-clock time-out") for reason in reasons):
+        if any("time-out" in reason for reason in reasons):
             return ident, "TIMEOUT", ""
         return ident, "NO-BUILD", ""
     if "V e r i l a t i o n   R e p o r t" not in log and "DONE (" not in log:
@@ -149,6 +172,8 @@ def main():
     parser.add_argument("--eqy-jobs", type=int, default=0, help="parallel partitions of one proof")
     parser.add_argument("--eqy-sat", type=int, default=0,
                         help="seconds of yosys sat per partition before sby (default: sby only)")
+    parser.add_argument("--baseline", action="store_true",
+                        help="also run every target on an unmutated copy, which must pass")
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     args = parser.parse_args()
 
@@ -175,6 +200,9 @@ def main():
     paths = {row[0]: row[1] for row in rows}
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        baseline = None
+        if args.baseline:
+            baseline = pool.submit(run_baseline, sorted({row[7] for row in rows}), args.timeout)
         outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
 
         # Survivors listed as equivalent must be proved so in this run
@@ -185,6 +213,10 @@ def main():
 
     failed = 0
     passed = 0
+    if baseline is not None:
+        problem = baseline.result()
+        print(f"baseline: {problem or 'every target passes on the unmutated tree'}")
+        failed += bool(problem)
     for ident, outcome, _ in outcomes:
         label = outcome
         ok = outcome == "KILLED"
