@@ -1070,8 +1070,8 @@ given there. The results are given in the following table.
    * - survivors
      - 0
    * - run time
-     - 6 min 39 s with ``JOBS=6`` on a shared 8-core machine at a load of
-       about 12
+     - 3 min 11 s with ``JOBS=4`` at a load of about 5, and 6 min 39 s
+       with ``JOBS=6`` at a load of about 12, on a shared 8-core machine
 
 eqy cannot prove M05 because it matches the tied tag inputs of the four
 drive queues by name. It proves 2,739 of the 2,747 partitions of
