@@ -274,7 +274,7 @@ where XPASS counts as passed and XFAIL as neither, and the runner exits with
 3.4 Target Runs
 ---------------
 
-Each target run simulates one case through the runner and passes its log to
+Each target run simulates its cases through the runner and passes each log to
 ``dv/tg/targets.py``, which prints one ``TARGET`` line with the figure and
 PASS or FAIL. The target fails when either the run or the figure fails. The
 targets are listed in the following table.
@@ -295,7 +295,8 @@ targets are listed in the following table.
      - the checker's verdict and the number of ``ev`` and ``ref`` lines it
        compared, bit-exact required
    * - ``target-tg-cal``
-     - ``tg_cal_target_1`` (``TG_CAL_CASE``)
+     - ``tg_cal_target_1`` to ``tg_cal_target_3``, three seeds of skew and
+       jitter (``TG_CAL_CASES``)
      - spread of the edge times after calibration, at most 2.5 vernier steps
        (27.1 ps), and calibration time, at most 65,536 clocks
 
@@ -307,6 +308,21 @@ Window openings and reference edges are left out. The case must program all
 of these edges to the same fraction of T, because the residuals are taken
 modulo T around the circular mean of (time - D) mod T. Every one of the 48
 channels of each calibrated instance must appear.
+
+3.5 Unit Test of the Pin Slice
+------------------------------
+
+The pin slice is the one unit with a testbench of its own (``make
+test-tg-pin``, ``dv/tg/unit/pin``). Its expected events come from an
+independent implementation in the testbench, written from the specification
+in unwrapped absolute time while the cycle counter fed to the design wraps
+past 2^20. It drives random timing sets, codes, formats, compare modes and
+deskews at P = T and longer periods, all six calibration phases, table reads
+and writes with random strobes and a reset in mid-run, checks every event and
+every outcome of returns fed back after 8 cycles, and provokes the order,
+queue-full and window errors and missing and unexpected returns. One event
+queue is also tested alone, because inside the pin slice its past check can
+never fail.
 
 4. Case and Log Files
 =====================
@@ -500,8 +516,9 @@ of them tests that reading.
    * - end of a calibration
      - no driver-off event, the driver state is off
    * - fire cycle comparisons
-     - modulo 2^20 as written, so a channel left unused for 2^19 cycles or more
-       fails the order check on its next event
+     - kept as absolute cycles in the model. The order check is made only
+       against an event still pending, so a channel left unused for 2^19
+       cycles or more takes its next event
 
 6. Checker
 ==========
@@ -551,7 +568,7 @@ values worked out by hand from the specification.
    * - ``test_results_rule``
      - result cycle rule of the reorder buffer
    * - ``test_queue``
-     - past, order and full checks, modulo 2^20 comparison
+     - past, order and full checks
    * - ``test_lead_and_issue``
      - first issue in cycle s + 1, events at t0 + offset, deskew -0.3 T at
        P = 1.1 T without a timing error
@@ -580,8 +597,24 @@ values worked out by hand from the specification.
 8. Cases
 ========
 
-The cases are in ``dv/tg/tests/cases`` and are listed in the following table
-with what each covers.
+The cases are in ``dv/tg/tests/cases``. Every case except ``smoke`` is
+written by ``dv/tg/tests/gen_cases.py`` from fixed seeds and committed with
+it, and ``gen_cases.py --check`` fails when a committed file differs from the
+generator's output. A case holds stimulus only.
+
+The generator keeps its own copy of the time rules of the specification
+(start times, rounding, queue and reorder limits) and of the search of
+section 11.3. It uses them only to shape the stimulus. Random programs are
+kept free of unintended timing errors, each error case is checked to hit the
+error it names first, each calibration case to end its searches as named
+without jitter, and device transitions are placed more than 3 ns from every
+strobe and window that samples them. Cases that only need fixed device levels
+set them at time 0. A timed stimulus (``start_i``, an ABORT in a chosen
+cycle, a withheld return) is placed after an upper bound of the APB traffic
+ahead of it, 2 cycles for a register access and 6 for a timing memory access.
+
+The cases are listed in the following table with what each covers. Section
+numbers refer to the Timing Generator Interface Specification.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -591,3 +624,324 @@ with what each covers.
    * - ``smoke``
      - arm, five vectors on pins 0 to 3, software start, CL, CH and CM
        against a device held high
+   * - ``tg_smoke_formats``
+     - NRZ, RZ, RO and SBC with drive 0 and 1, mixed formats in one set, MASK
+       after drive vectors places the driver-off edge on E3 (section 5.3)
+   * - ``tg_smoke_strobe``
+     - edge strobes with CL, CH and CM passing and failing, device levels
+       changing between vectors (sections 5.4, 12)
+   * - ``tg_smoke_window``
+     - window compares passing, failing on level and failing on a glitch placed
+       in the middle of the window (sections 5.4, 12)
+   * - ``tg_mask_keep``
+     - MASK and KEEP with the driver on and off, the reserved code 7 (sections
+       5.2, 5.3)
+   * - ``tg_set_switch``
+     - 16 timing sets at P = T, the set changing on every vector (sections 4.3,
+       8.2)
+   * - ``tg_random_1``, ``tg_random_2``
+     - random programs over all 64 sets on both instances, random periods from
+       T to 6 T with fractions, offsets below P, random deskews (sections 4, 5,
+       8)
+   * - ``tg_random_pt_1``, ``tg_random_pt_2``
+     - as above with every period T (sections 4, 5, 8)
+   * - ``tg_period_extremes``
+     - P = T, periods with rounding ties (T + 2^-9 T, T + 2^-16 T), the largest
+       period on the END vector (sections 4.1, 4.2)
+   * - ``tg_period_wrap``
+     - seventeen vectors at the largest period, so start and fire cycles pass
+       2^20, then shorter vectors (sections 4.1, 4.2)
+   * - ``tg_offset_max``
+     - every offset one step below P at P = T, 3.5 T and just above 1.5 T
+       (sections 4.1, 8.2)
+   * - ``tg_deskew_extremes``
+     - deskew -256 on every channel of instance 0 and +255 on every channel of
+       instance 1 (sections 4.2, 8.2)
+   * - ``tg_underrun``
+     - the source stops at P = T, and at P = 4 T one vector arrives just in
+       time and the next one cycle late (sections 7.2, 10)
+   * - ``tg_underrun_first``
+     - a start with an empty FIFO, a first vector taken one cycle too late, a
+       run of one END vector and a first vector taken just in time (section
+       7.2)
+   * - ``tg_abort``
+     - ABORT with strobe returns in flight, reads and a refused table write
+       while DRAINING, then a second run (section 10.2)
+   * - ``tg_table_busy``
+     - table writes and a timing read refused in ARMED, RUNNING and CAL_ARMED,
+       tables read back unchanged (section 6.1)
+   * - ``tg_reset_midrun``
+     - reset of instance 0 in mid-run while instance 1 runs on, reset of
+       instance 1 while ARMED, an access in the first cycle after each reset,
+       runs on the kept timing memories (section 2)
+   * - ``tg_reset_calibration``
+     - reset in the middle of a calibration, ABORT in CAL_ARMED in the cycle
+       of ``start_i``, reset while DRAINING, an access in the first cycle
+       after each reset (sections 2, 13)
+   * - ``tg_registers``
+     - unmapped and unaligned addresses, read-only registers, range checks of
+       PERIOD, DESKEW and the calibration registers, CAL_ARM preconditions,
+       refused commands, byte strobes (sections 6, 7.1, 11.1)
+   * - ``tg_registers_reserved``
+     - writes with reserved bits set above a range-checked field (CAL_PERIOD,
+       CAL_SAMPLES, DESKEW) (section 6.1)
+   * - ``tg_irq``
+     - interrupt from DONE and from an abort, enables, write-one-to-clear
+       (section 6.2)
+   * - ``tg_irq_race``
+     - a write clearing IRQ_FLAGS.DONE that takes effect in the cycle DONE is
+       set, and one a cycle later (section 13)
+   * - ``tg_start_both``
+     - START write in the cycle of ``start_i``, ABORT in ARMED in the cycle of
+       ``start_i``, START refused in IDLE (sections 7.1, 13)
+   * - ``tg_two_instances``
+     - two instances with different programs started together by ``start_i``
+       (section 7.1)
+   * - ``tg_review_1``
+     - C0 and C1 deskews of +102 and -102 steps with a window from 0.30 T to
+       0.80 T at P = T, and a strobe whose return meets a window closing of the
+       next vector on the other lane (sections 5.4, 9.1)
+   * - ``tg_review_2``
+     - P = 1.1 T, E0 offset 0 and deskew -0.30 T, so a late issue meets an
+       early edge (section 4.3)
+   * - ``tg_review_5``
+     - ABORT with window compares in flight at P = T, ARM refused while
+       DRAINING and then accepted, ``start_i`` ignored in the drain (section
+       10.2)
+   * - ``tg_review_6``
+     - the largest period followed by shorter ones (sections 4.1, 4.3)
+   * - ``tg_review_8``
+     - vectors offered past the END vector, tables rewritten before the next
+       arm (section 7.2)
+   * - ``tg_err_order``
+     - P = 1.5 T with E1 offsets 1.4 T and 0 on consecutive vectors (section
+       8.2)
+   * - ``tg_err_multi``
+     - an order error and a window error in one entry cycle on two pins
+       (sections 10.1, 13)
+   * - ``tg_err_full``
+     - E1 offset 10 T at P = T, a fifth event pending on one channel (section
+       8.2)
+   * - ``tg_err_window``
+     - window closing equal to its opening, and a closing below the opening
+       that deskew moves after it at the port (sections 5.4, 10)
+   * - ``tg_err_rob``
+     - a strobe 40 T after its vector followed by vectors without compares
+       (section 9.2)
+   * - ``tg_err_macro_missing``
+     - a due strobe return withheld on lane 0 (sections 9.1, 10)
+   * - ``tg_err_macro_window``
+     - a due window return withheld on lane 1 (sections 9.1, 10)
+   * - ``tg_err_macro_spurious``
+     - a return on a lane with none due, and returns before the start (sections
+       9.1, 10)
+   * - ``tg_err_after_last``
+     - a spurious return after the last result has left while a drive edge is
+       still pending (section 13)
+   * - ``tg_err_abort_same_cycle``
+     - an ABORT access phase in the cycle an underrun is detected (section 13)
+   * - ``tg_cal_found``
+     - skews over ±1.5 ns, 2 ps RMS jitter, 64 samples, CAL_PERIOD 12, every
+       channel found (section 11)
+   * - ``tg_cal_not_found``
+     - C1 and drive skews of ±6 ns, outside the search window (section 11.3)
+   * - ``tg_cal_no_reference``
+     - REF_ENABLE clear, every compare search not found and every drive search
+       not run (section 11.3)
+   * - ``tg_cal_range``
+     - skews of ±3.3 ns on C1, E1 and E3, found past the deskew range (section
+       11.3)
+   * - ``tg_cal_c0_fail``
+     - C0 not found on one pin and out of range on another, their drive
+       searches not run (section 11.3)
+   * - ``tg_cal_jitter_edge``
+     - every skew 0.3 ps beside a step boundary, 2 ps RMS jitter (section 11.3)
+   * - ``tg_cal_two_instances``
+     - two instances calibrated together, the reference driven by instance 0
+       only, started by ``start_i`` (section 11.1)
+   * - ``tg_cal_registers_busy``
+     - calibration register writes refused in CAL_ARMED and CALIBRATING, a
+       write without strobes accepted (sections 6.1, 11.1)
+   * - ``tg_cal_abort``
+     - calibration aborted in the C1 search, then a run (sections 10.2, 11.3)
+   * - ``tg_cal_run``
+     - a run right after calibration with the new deskews (section 11)
+   * - ``tg_cal_drive_outcomes``
+     - each drive phase not found on one pin and out of range on another, 16
+       samples (section 11.3)
+   * - ``tg_channel_idle_long``
+     - E0, E2 and C0 used by the first and the tenth vector of a run at the
+       largest period, more than 2^19 cycles apart (sections 4.2, 8.2)
+   * - ``tg_rate``
+     - 2,400 vectors at P = T, pins 0 to 3 in SBC format, pins 4 to 7 in window
+       compare, the source always valid. Measured by
+       ``target-tg-rate``
+   * - ``tg_events``
+     - 3,000 random vectors over all 64 sets with random periods, offsets and
+       deskews. Measured by ``target-tg-events``
+   * - ``tg_cal_target_1`` to ``tg_cal_target_3``
+     - skews over ±1.5 ns, 2 ps RMS jitter, N = 64, CAL_PERIOD 12, then a run
+       at P = T with every edge programmed to 0.5 T after its vector start,
+       except the C0 window openings. Measured by ``target-tg-cal``
+
+9. Coverage
+===========
+
+9.1 Measurement
+---------------
+
+``make coverage-tg`` measures line, branch and cover-point coverage of the
+timing generator, and ``make ci`` runs it. It builds the cases of section 8
+and the pin slice unit test of section 3.5 with Verilator line and user
+coverage into ``build/cov_tg``, runs them with the seed ``SEED`` and writes
+one coverage file per case and per unit test. ``scripts/coverage_report.py``
+merges them and reports on the sources of ``rtl/tg.f``, so the shared cells
+are counted as the timing generator uses them. The report fails below 90% of
+lines or of branches, on a cover point of section 9.2 that is not hit, on a
+case without coverage data that is not a known issue, and on any failed run.
+A failing case listed in ``dv/tg/known_issues.txt`` does not fail the run.
+The unit test is built and run beside the cases, each build with two compile
+jobs, and the cases run four at a time. The longest cases are
+``tg_period_wrap`` and ``tg_probe_cycle_wrap``, which pass cycle 2^20 and
+take about 90 s each.
+
+Exclusions are listed with their reasons in
+``dv/tg/coverage/exclusions.txt``. Because every simulation starts from
+random initial state, the combinational logic is evaluated once at time 0 on
+random register values. A branch reached only in this way is counted as hit,
+which is why the recovery branch of the run state register is excluded
+rather than left in the totals.
+
+Each cover point is mapped in ``dv/tg/coverage/cover_points.txt`` to
+``TMU_COVER`` statements of the RTL, counted over every instance, and each of
+them must be hit. The statements of the reset cover point take no disable
+condition, because the reset is what they observe.
+
+Timing error cause 0 (past) has no cover point. A vector issued in cycle i
+has t0 ≥ i + 5 (section 4.3 of the specification), and with offsets of 0 or more and deskew of -T or more its
+earliest edge fires in cycle i + 4, after the entry cycle i + 3. The past
+check therefore cannot fail at the top, and the pin slice unit test does not
+produce it either.
+
+9.2 Cover Points
+----------------
+
+The cover points are given in the following table with cases that reach
+them.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Cases
+   * - drive vectors in NRZ, RZ, RO and SBC
+     - ``tg_smoke_formats``, ``tg_set_switch``
+   * - strobe compares expecting low, high and mid, and a failing strobe
+     - ``tg_smoke_strobe``, ``tg_events``
+   * - window compares expecting low, high and mid, and a glitch
+     - ``tg_smoke_window``, ``tg_rate``
+   * - driver turned off by MASK and by a compare, KEEP and the reserved code
+     - ``tg_mask_keep``
+   * - vectors issued in consecutive cycles with a result in every cycle
+     - ``tg_rate``
+   * - longest vector period
+     - ``tg_period_extremes``, ``tg_review_6``, ``tg_period_wrap``
+   * - deskew of -256 and 255 on drive and compare edges
+     - ``tg_deskew_extremes``
+   * - event that fires in the cycle after its entry
+     - ``tg_deskew_extremes``, ``tg_review_2``
+   * - fire cycle past the wrap of the cycle counter
+     - ``tg_probe_cycle_wrap``, ``test-tg-pin``
+   * - input FIFO at its depth of 16
+     - ``tg_random_1``, ``tg_review_6``
+   * - event queue at its depth of 4
+     - ``tg_err_full``, ``tg_probe_queue_exact``
+   * - reorder buffer with 31 and 32 vectors outstanding
+     - ``tg_err_rob``, ``tg_probe_rob_exact``
+   * - vector without compares
+     - ``tg_smoke_formats``, ``tg_mask_keep``
+   * - timing memory access with wait states
+     - ``smoke`` and every case that programs a timing set
+   * - run and calibration started by ``start_i``
+     - ``tg_two_instances``, ``tg_cal_two_instances``
+   * - START write in the cycle of ``start_i``
+     - ``tg_start_both``
+   * - ABORT in ARMED in the cycle of ``start_i``
+     - ``tg_start_both``
+   * - ABORT in each state
+     - ``tg_probe_abort_states``, ``tg_registers``, ``tg_abort``,
+       ``tg_cal_abort``
+   * - ABORT in the last cycle of a run
+     - ``tg_probe_abort_last_cycle``
+   * - table access and ARM refused and ``start_i`` ignored while DRAINING
+     - ``tg_abort``, ``tg_review_5``
+   * - vector offered after the END vector
+     - ``tg_review_8``
+   * - write with no strobe
+     - ``tg_registers``, ``tg_probe_nostrobe_unmapped``
+   * - access in the first cycle after reset
+     - ``tg_reset_midrun``, ``tg_reset_calibration``
+   * - reset in ARMED, RUNNING and CALIBRATING
+     - ``tg_reset_midrun``, ``tg_reset_calibration``
+   * - interrupt flag cleared in the cycle it is set
+     - ``tg_irq_race``
+   * - underrun
+     - ``tg_underrun``, ``tg_underrun_first``
+   * - timing error by order, queue full, window and reorder buffer (causes 1
+       to 4)
+     - ``tg_err_order``, ``tg_err_full``, ``tg_err_window``, ``tg_err_rob``
+   * - macro error by an unexpected and a missing return on each lane
+     - ``tg_err_macro_missing``, ``tg_err_macro_window``,
+       ``tg_err_macro_spurious``, ``tg_err_after_last``
+   * - abort error in a run and in a calibration
+     - ``tg_abort``, ``tg_cal_abort``
+   * - error result of an aborted run
+     - ``tg_abort``, ``tg_underrun``
+   * - errors of several sources in one cycle, a timing error ranked before
+       the reorder buffer
+     - ``tg_err_abort_same_cycle``, ``tg_probe_rob_timing_tie``
+   * - error in the cycle of an ABORT access
+     - ``tg_err_abort_same_cycle``
+   * - error after the last result has left
+     - ``tg_err_after_last``
+   * - error detected in the last cycle of a run
+     - ``tg_probe_err_last_cycle``, ``tg_probe_cal_err_last_cycle``
+   * - every phase written
+     - ``tg_cal_found``
+   * - every phase not found
+     - ``tg_cal_no_reference``, ``tg_cal_not_found``,
+       ``tg_cal_drive_outcomes``
+   * - every phase out of range
+     - ``tg_cal_c0_fail``, ``tg_cal_range``, ``tg_cal_drive_outcomes``
+   * - search ended at step 0, and not found after step 10
+     - ``tg_cal_not_found``, ``tg_cal_drive_outcomes``
+   * - drive phases skipped after a failed C0 search
+     - ``tg_cal_c0_fail``, ``tg_cal_no_reference``
+   * - reference rise and fall
+     - ``tg_cal_found``
+   * - calibration completed, and aborted in its search
+     - ``tg_cal_found``, ``tg_cal_abort``
+
+9.3 Results
+-----------
+
+``make coverage-tg`` with ``SEED`` 1 gave the results of the following
+table on a shared 8-core machine. No line or branch is left uncovered.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - lines
+     - 1,173 of 1,173 (100%)
+   * - branches
+     - 429 of 429 (100%)
+   * - cover points
+     - 41 of 41, with 95 cover statements
+   * - excluded
+     - the package, and 5 lines of the period generator, the pin slice and
+       the register file
+   * - run time
+     - 2 min 53 s from an empty build folder, 79 cases (one a known issue)
+       and 1 unit test

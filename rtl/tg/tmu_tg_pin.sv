@@ -47,11 +47,11 @@ module tmu_tg_pin
   // ==========================================================================
   // Types
   // ==========================================================================
-  localparam logic [PIN_W-1:0] PIN_ID      = PIN_W'(PIN);
-  localparam int unsigned      FORMAT_W    = $bits(format_e);
-  localparam int unsigned      CONFIG_W    = FORMAT_W + 1;
+  localparam logic [PIN_W-1:0] PIN_ID       = PIN_W'(PIN);
+  localparam int unsigned      FORMAT_W     = $bits(format_e);
+  localparam int unsigned      CONFIG_W     = FORMAT_W + 1;
   localparam int unsigned      WORD_FIELD_W = OFFSET_W;
-  localparam int unsigned      CONFIG_WORD = TG_CHANS;
+  localparam int unsigned      CONFIG_WORD  = TG_CHANS;
 
   // One timing set of the pin, word s of the timing memory
   typedef struct packed {
@@ -538,11 +538,12 @@ module tmu_tg_pin
     end
   end
 
+  // The E3 queue is flushed with drivers_off_i and its output reads all zero
+  // in the next cycle, so one OR gate after the flops adds the driver-off event.
   always_comb begin
-    event_o = queue_event;
-    if (drivers_off_q) begin
-      event_o[CH_E3] = '{valid: 1'b1, code: '0, action: ACT_OFF};
-    end
+    event_o               = queue_event;
+    event_o[CH_E3].valid  = queue_event[CH_E3].valid || drivers_off_q;
+    event_o[CH_E3].action = queue_event[CH_E3].action | (drivers_off_q ? ACT_OFF : '0);
   end
 
   assign idle_o = !vector_q.valid && !sum_q.valid && !entry_q.valid && (&queue_empty);
@@ -553,7 +554,8 @@ module tmu_tg_pin
   tg_error_t timing_err_q;
   tg_error_t timing_err_d;
 
-  // First failing channel, one cause per channel
+  // First failing channel, one cause per channel. A closing that passes the
+  // queue checks reads CAUSE_WINDOW from its queue.
   always_comb begin
     timing_err_d = '0;
     for (int chan = TG_CHANS - 1; chan >= 0; chan--) begin
@@ -732,5 +734,70 @@ module tmu_tg_pin
               |=> outcome_o[LANE_C0].valid || sample_o.valid, clk_i, rst_ni)
   `TMU_ASSERT(a_one_sample_lane, !(checking && due[LANE_C0] && due[LANE_C1] && due_tag[LANE_C0].cal
               && due_tag[LANE_C1].cal), clk_i, rst_ni)
+
+
+  // Formats, compare modes and pin codes
+  `TMU_COVER(c_format_nrz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_NRZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_rz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_RZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_ro, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_RO), clk_i, rst_ni)
+  `TMU_COVER(c_format_sbc, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
+             && (old_word.format == FMT_SBC), clk_i, rst_ni)
+  `TMU_COVER(c_strobe_low, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_LOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_high, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_HIGH), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_mid, checking && due[LANE_C0] && return_i[LANE_C0].valid
+             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_MID), clk_i,
+             rst_ni)
+  `TMU_COVER(c_strobe_fail, outcome_q[LANE_C0].valid && outcome_q[LANE_C0].fail, clk_i, rst_ni)
+  `TMU_COVER(c_window_low, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_LOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_high, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_HIGH), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_mid, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_MID), clk_i,
+             rst_ni)
+  `TMU_COVER(c_window_glitch, checking && due[LANE_C1] && return_i[LANE_C1].valid
+             && due_tag[LANE_C1].window && return_i[LANE_C1].glitch, clk_i, rst_ni)
+  `TMU_COVER(c_mask_off, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_MASK)
+             && drive_on_q, clk_i, rst_ni)
+  `TMU_COVER(c_compare_off, vector_q.valid && !vector_q.cal && is_compare(vector_q.code)
+             && drive_on_q, clk_i, rst_ni)
+  `TMU_COVER(c_keep, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_KEEP), clk_i, rst_ni)
+  `TMU_COVER(c_reserved_code, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_RSVD),
+             clk_i, rst_ni)
+
+  // Deskew at the ends of its range
+  `TMU_COVER(c_deskew_drive_min, vector_q.valid && !vector_q.cal && place[CH_E1]
+             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_drive_max, vector_q.valid && !vector_q.cal && place[CH_E1]
+             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_compare_min, vector_q.valid && !vector_q.cal && place[CH_C0]
+             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
+  `TMU_COVER(c_deskew_compare_max, vector_q.valid && !vector_q.cal && place[CH_C0]
+             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
+
+  // Error causes
+  `TMU_COVER(c_timing_order, timing_err_d.valid && (timing_err_d.cause == CAUSE_ORDER), clk_i,
+             rst_ni)
+  `TMU_COVER(c_timing_full, timing_err_d.valid && (timing_err_d.cause == CAUSE_FULL), clk_i, rst_ni)
+  `TMU_COVER(c_timing_window, timing_err_d.valid && (timing_err_d.cause == CAUSE_WINDOW), clk_i,
+             rst_ni)
+  `TMU_COVER(c_unexpected_c0, checking && !due[LANE_C0] && return_i[LANE_C0].valid, clk_i, rst_ni)
+  `TMU_COVER(c_unexpected_c1, checking && !due[LANE_C1] && return_i[LANE_C1].valid, clk_i, rst_ni)
+  `TMU_COVER(c_missing_c0, checking && due[LANE_C0] && !return_i[LANE_C0].valid, clk_i, rst_ni)
+  `TMU_COVER(c_missing_c1, checking && due[LANE_C1] && !return_i[LANE_C1].valid, clk_i, rst_ni)
+
+  // Calibration sample vector of a pin whose C0 search was not written
+  `TMU_COVER(c_cal_drive_skipped, vector_q.valid && vector_q.cal && vector_q.sample
+             && !vector_q.active && (vector_q.phase != PH_C0) && (vector_q.phase != PH_C1),
+             clk_i, rst_ni)
 
 endmodule

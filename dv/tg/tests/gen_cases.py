@@ -37,7 +37,7 @@ STEP         = 256
 # Timing memory accesses have wait states that the interface leaves open.
 APB_FIRST    = 8
 REG_COST     = 2
-TABLE_COST   = 8
+TABLE_COST   = 6
 
 # Registers
 ID           = 0x0000
@@ -360,10 +360,10 @@ class Case:
         self.write(inst, deskew_addr(pin, chan), value)
         self.tables[inst].deskew[(pin, chan)] = value
 
-    def arm(self, inst, vectors, at=None):
+    def arm(self, inst, vectors, at=None, offer=0):
         self.write(inst, CTRL, ARM, at=at)
         for tset, codes, end in vectors:
-            self.vec(inst, vector_word(codes, tset, end))
+            self.vec(inst, vector_word(codes, tset, end), at=offer)
 
     def start_by_write(self, inst, gap=12):
         """START through CTRL once the FIFO has had time to fill."""
@@ -459,8 +459,8 @@ class Case:
     # ------------------------------------------------------------------------
     # Calibration
     # ------------------------------------------------------------------------
-    def cal_setup(self, inst, period=12, samples=2, nom_compare=0x0400, nom_drive=0x0600, ref=False):
-        self.write(inst, CAL_PERIOD, period)
+    def cal_setup(self, inst, period=12, samples=2, nom_compare=0x0400, nom_drive=0x0600, ref=False, at=None):
+        self.write(inst, CAL_PERIOD, period, at=at)
         self.write(inst, CAL_SAMPLES, samples)
         self.write(inst, CAL_NOM_CMP, nom_compare)
         self.write(inst, CAL_NOM_DRV, nom_drive)
@@ -892,8 +892,7 @@ def case_table_busy():
     tracker = case.plan(0, start, vectors)
     constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: LOW})
     case.run_done(0, tracker)
-    case.busy[0] = max(case.busy[0], tracker.end() + 10)
-    case.cal_setup(0)
+    case.cal_setup(0, at=tracker.end() + 10)
     for addr, data in protected:
         case.write(0, addr, data)
     case.read(0, STATUS)
@@ -1142,6 +1141,119 @@ def case_two_instances():
     return case
 
 
+def case_period_wrap():
+    case = Case("tg_period_wrap", ["Seventeen vectors at the largest period, so start and fire cycles wrap modulo "
+                                   "2^20, then short vectors."])
+    case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), steps(6)], SBC,
+                                       window=True))
+    case.program_set(0, 1, uniform_set(period_reg(Fraction(5, 4)), [0, 60, 120, 30, 150, 300], RZ))
+    codes = [[(D0, D1)[(index + pin) % 2] if pin < 4 else (CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
+             for index in range(40)]
+    vectors = [(0, codes[index], False) for index in range(17)]
+    vectors += [(1, codes[index], index == 39) for index in range(17, 40)]
+    case.arm(0, vectors)
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, vectors)
+    if (tracker.vectors[16]["t0"] >> 16) < (1 << 20):
+        raise ValueError("tg_period_wrap: the start times do not pass 2^20")
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+
+def case_underrun_first():
+    case = Case("tg_underrun_first", ["Underrun of the first vector: a start with an empty FIFO, and a vector taken "
+                                      "one cycle too late;", "then a run of one END vector and a first vector "
+                                      "taken just in time."])
+    for inst in (0, 1):
+        compare_program(case, inst)
+        case.write(inst, CTRL, ARM)
+    start = start_together(case, [0, 1])
+    case.vec(1, vector_word([D1, D0, CH, CL, CM, KEEP, MASK, CH], 0), at=start - 1)
+    for inst in (0, 1):
+        case.readback(inst, at=start + 40)
+    case.arm(0, [(0, [D0, D1, CL, CH, CM, MASK, KEEP, CL], True)], offer=start + 20)
+    case.start_by_write(0)
+    case.readback(0, at=case.busy[0] + 30)
+
+    again = max(case.busy) + 40
+    case.write(1, CTRL, ARM, at=again - 30)
+    case.vec(1, vector_word([D0, D1, CL, CH, CM, KEEP, MASK, CL], 0), at=again - 2)
+    for index in range(10):
+        case.vec(1, vector_word([D1, D0, CH, CL, CM, KEEP, MASK, CH], 0, index == 9))
+    case.start(again)
+    case.readback(1, at=again + 60)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    return case
+
+
+def case_irq_race():
+    case = Case("tg_irq_race", ["A write clearing IRQ_FLAGS.DONE that takes effect in the cycle DONE is set "
+                                "(instance 0) and one cycle later (instance 1)."])
+    vectors = [(0, [D1, D0, CH, CL, CM, KEEP, MASK, CH], index == 7) for index in range(8)]
+    for inst in (0, 1):
+        compare_program(case, inst)
+        case.write(inst, IRQ_EN, 0x01)
+        case.arm(inst, vectors)
+    start = start_together(case, [0, 1])
+    for inst in (0, 1):
+        tracker = case.plan(inst, start, vectors)
+        case.run_done(inst, tracker)
+        done = tracker.end() - 1 + inst
+        case.exact(inst, done - 1)
+        case.write(inst, IRQ_FLAGS, 0x01, at=done - 1)
+        case.read(inst, IRQ_FLAGS)
+        case.write(inst, IRQ_FLAGS, 0x01)
+        case.read(inst, IRQ_FLAGS)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    return case
+
+
+def case_reset_calibration():
+    case = Case("tg_reset_calibration", ["Instance 0 reset in the middle of a calibration, instance 1 ABORT in "
+                                         "CAL_ARMED in the cycle of start_i,", "then instance 1 reset while DRAINING, "
+                                         "each reset followed by an access in its first cycle."], seed=21,
+                jitter=2000)
+    random_skews(case, 0, seeded_rng("tg_reset_calibration"))
+    case.cal_setup(0, 12, 0, 0x0540, 0x0680, ref=True)
+    begin = case.start_by_write(0, gap=0)
+    reset_at = begin + 6000
+    case.reset(0, reset_at, 4)
+    case.cal_readback(0, at=reset_at + 4)
+    compare_program(case, 0)
+    vectors = [(0, [D1, D0, CH, CL, CM, KEEP, MASK, CH], index == 11) for index in range(12)]
+    case.arm(0, vectors)
+    case.start_by_write(0)
+    case.readback(0, at=case.busy[0] + 60)
+
+    case.cal_setup(1, 12, 0, 0x0540, 0x0680, at=begin + 100)
+    race = case.busy[1] + 4
+    case.exact(1, race - 1)
+    case.write(1, CTRL, ABORT, at=race - 1)
+    case.start(race)
+    case.read(1, STATUS)
+    compare_program(case, 1, window=True)
+    run = [(0, [CH, CL, CM, CH, CL, CM, D1, D0], index == 39) for index in range(40)]
+    case.arm(1, run)
+    start = start_together(case, [1])
+    abort = start + 20
+    case.exact(1, abort - 1)
+    case.write(1, CTRL, ABORT, at=abort - 1)
+    case.reset(1, abort + 4, 2)
+    case.read(1, STATUS, at=abort + 6)
+    case.readback(1)
+    rest = [(0, [CL, CH, CM, CL, CH, CM, D0, D1], index == 9) for index in range(10)]
+    case.arm(1, rest)
+    case.start_by_write(1)
+    case.readback(1, at=case.busy[1] + 60)
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID, 7: HIGH})
+    constant_devices(case, 1, {pin: (LOW, HIGH, MID)[pin % 3] for pin in range(PINS)})
+    return case
+
+
 # ============================================================================
 # Cases of the plan review findings
 # ============================================================================
@@ -1303,6 +1415,24 @@ def case_err_order():
     return case
 
 
+def case_err_multi():
+    case = Case("tg_err_multi", ["Two timing errors in one entry cycle: order on E1 of pin 5 and a window closing "
+                                 "on its opening on pin 2; pin 2 is recorded."])
+    first = uniform_set(period_reg(Fraction(3, 2)), [0, 40, 50, 10, 80, 200], NRZ, window=True)
+    second = uniform_set(period_reg(Fraction(3, 2)), [0, 40, 50, 10, 80, 200], NRZ, window=True)
+    first.pins[5].offsets[E1] = steps(Fraction(7, 5))
+    second.pins[5].offsets[E1] = 0
+    second.pins[2].offsets[C1] = second.pins[2].offsets[C0]
+    case.program_set(0, 0, first)
+    case.program_set(0, 1, second)
+    vectors = [(0, [D1, D0, CH, CL, CM, D0, KEEP, KEEP], False) for _ in range(6)]
+    vectors += [(0, [D1, D0, CH, CL, CM, D1, KEEP, KEEP], False), (1, [D1, D0, CH, CL, CM, D0, KEEP, KEEP], False)]
+    vectors += [(0, all_pins(D0), index == 5) for index in range(6)]
+    constant_devices(case, 0, {2: HIGH, 3: LOW, 4: MID})
+    error_run(case, vectors, ["window", ("order", 5, E1)])
+    return case
+
+
 def case_err_full():
     case = Case("tg_err_full", ["Queue full: E1 offset 10 T at P = T, so a fifth event waits on one channel."])
     case.program_set(0, 0, uniform_set(ONE, [0, steps(10), 50, 10, 80, 200], NRZ))
@@ -1345,7 +1475,7 @@ def case_err_rob():
     return case
 
 
-def compare_vectors(count, window_pins=()):
+def compare_vectors(count):
     vectors = []
     for index in range(count):
         codes = [(CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
@@ -1588,6 +1718,34 @@ def case_cal_two_instances():
     return case
 
 
+def case_cal_registers_busy():
+    case = Case("tg_cal_registers_busy", ["Calibration register writes refused in CAL_ARMED and CALIBRATING, a write "
+                                          "without strobes accepted, the values kept."], seed=22)
+    random_skews(case, 0, seeded_rng("tg_cal_registers_busy"))
+    registers = [(CAL_PERIOD, 20), (CAL_SAMPLES, 1), (CAL_NOM_CMP, 0x0300), (CAL_NOM_DRV, 0x0500), (CAL_CTRL, 0)]
+    case.cal_setup(0, 12, 0, 0x0540, 0x0680, ref=True)
+    for addr, data in registers:
+        case.write(0, addr, data)
+        case.read(0, addr)
+    case.write(0, CAL_PERIOD, 40, strb=0x0)
+    case.read(0, STATUS)
+    begin = case.start_by_write(0, gap=0)
+    middle = begin + 3000
+    for addr, data in registers:
+        case.write(0, addr, data, at=middle)
+        case.read(0, addr)
+        middle = None
+    case.write(0, CAL_CTRL, 0, strb=0x0)
+    case.read(0, STATUS)
+    end = begin + Case.cal_length(12, 0) + 2
+    case.cal_readback(0, at=end + 10)
+    for addr, data in registers:
+        case.read(0, addr)
+        case.write(0, addr, data)
+        case.read(0, addr)
+    return case
+
+
 def case_cal_abort():
     case = Case("tg_cal_abort", ["Calibration aborted in the middle of the C1 search, then a run with the deskews "
                                  "written so far."], seed=18, jitter=2000)
@@ -1615,7 +1773,6 @@ def case_cal_run():
     random_skews(case, 0, seeded_rng("tg_cal_run"))
     case.program_set(0, 0, uniform_set(period_reg(4), [steps(Fraction(1, 2))] * 4 + [steps(2), steps(3)], SBC))
     _, end = calibration(case, [0], expect={})
-    case.busy[0] = max(case.busy[0], end + 20)
     roles = ["drive"] * 4 + ["compare"] * 4
     rng = seeded_rng("tg_cal_run_vectors")
     vectors = [(0, random_codes(rng, roles), index == 99) for index in range(100)]
@@ -1639,7 +1796,6 @@ def case_cal_target(index):
     case.program_set(0, 0, uniform_set(ONE, [middle] * 5 + [middle + 40], SBC))
     case.program_set(0, 1, uniform_set(ONE, [middle] * 4 + [0, middle], SBC, window=True))
     _, end = calibration(case, [0], expect={})
-    case.busy[0] = max(case.busy[0], end + 20)
     vectors = []
     for repeat in range(4):
         vectors += [(0, all_pins(D1), False), (0, all_pins(CH), False), (0, all_pins(D0), False),
@@ -1668,8 +1824,7 @@ def case_rate():
     for index in range(count):
         codes = [(D0, D1)[(index >> pin) & 1] for pin in range(4)]
         codes += [(CL, CH, CM)[(index + pin) % 3] for pin in range(4, PINS)]
-        vectors.append((index % 3 == 2, codes, index == count - 1))
-    vectors = [(int(tset), codes, end) for tset, codes, end in vectors]
+        vectors.append((int(index % 3 == 2), codes, index == count - 1))
     case.arm(0, vectors)
     start = start_together(case, [0])
     tracker = case.plan(0, start, vectors)
@@ -1708,15 +1863,19 @@ CASES = [
     lambda: case_random("tg_random_pt_1", True),
     lambda: case_random("tg_random_pt_2", True),
     case_period_extremes,
+    case_period_wrap,
     case_offset_max,
     case_deskew_extremes,
     case_underrun,
+    case_underrun_first,
     case_abort,
     case_table_busy,
     case_reset_midrun,
+    case_reset_calibration,
     case_registers,
     case_registers_reserved,
     case_irq,
+    case_irq_race,
     case_start_both,
     case_two_instances,
     case_review_1,
@@ -1725,6 +1884,7 @@ CASES = [
     case_review_6,
     case_review_8,
     case_err_order,
+    case_err_multi,
     case_err_full,
     case_err_window,
     case_err_rob,
@@ -1740,6 +1900,7 @@ CASES = [
     case_cal_c0_fail,
     case_cal_jitter_edge,
     case_cal_two_instances,
+    case_cal_registers_busy,
     case_cal_abort,
     case_cal_run,
     lambda: case_cal_target(1),
@@ -1749,6 +1910,54 @@ CASES = [
     case_events,
 ]
 
+
+
+# ============================================================================
+# Cases for cover points that the cases above leave open
+# ============================================================================
+def case_cal_drive_outcomes():
+    case = Case("tg_cal_drive_outcomes", ["Calibration with every drive phase not found on one pin and out of range "
+                                          "on another, 16 samples."], seed=31, jitter=2000)
+    random_skews(case, 0, seeded_rng("tg_cal_drive_outcomes"))
+    case.skew(0, 0, E0, 3_300_000)
+    case.skew(0, 0, E1, 6_000_000)
+    case.skew(0, 1, E2, -3_300_000)
+    case.skew(0, 1, E3, 6_000_000)
+    case.skew(0, 2, E0, -6_000_000)
+    case.skew(0, 2, E1, -3_300_000)
+    case.skew(0, 3, E2, 6_000_000)
+    case.skew(0, 3, E3, 3_300_000)
+    expect = {(0, E0): "range", (0, E1): "not found", (1, E2): "range", (1, E3): "not found",
+              (2, E0): "not found", (2, E1): "range", (3, E2): "not found", (3, E3): "range"}
+    calibration(case, [0], samples=0, expect={0: expect})
+    return case
+
+
+
+def case_channel_idle_long():
+    case = Case("tg_channel_idle_long", ["E0, E2 and C0 used by the first vector of a run and next by the tenth, more "
+                                         "than 2^19 cycles later, at the largest period."])
+    case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), 0], SBC))
+    case.program_set(0, 1, uniform_set(0xFFFF_FFFF, [0, steps(2), 0, 0, 0, 0], NRZ))
+    edges = [D1, D0, D1, D0, CH, CL, CM, CH]
+    middle = [D0, D1, D0, D1, KEEP, KEEP, KEEP, KEEP]
+    vectors = [(0, edges, False)] + [(1, middle, False) for _ in range(8)]
+    vectors += [(0, edges, False), (1, middle, True)]
+    case.arm(0, vectors)
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, vectors)
+    first = {(e.pin, e.chan): e.cycle for e in tracker.vectors[0]["events"]}
+    again = {(e.pin, e.chan): e.cycle for e in tracker.vectors[9]["events"]}
+    if min(again[key] - first[key] for key in again if key[1] in (E0, E2, C0)) < 1 << 19:
+        raise ValueError("tg_channel_idle_long: a channel is idle for less than 2^19 cycles")
+    if tracker.end() >= 1 << 20:
+        raise ValueError("tg_channel_idle_long: the run passes cycle 2^20")
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+CASES += [case_cal_drive_outcomes, case_channel_idle_long]
 
 def main():
     parser = argparse.ArgumentParser(description="Write the timing generator case files.")
