@@ -945,3 +945,142 @@ table on a shared 8-core machine. No line or branch is left uncovered.
    * - run time
      - 2 min 53 s from an empty build folder, 79 cases (one a known issue)
        and 1 unit test
+
+10. Proofs
+==========
+
+10.1 Method
+-----------
+
+``make formal`` runs three SymbiYosys proofs of timing generator units next
+to those of the time-measurement unit. Each harness in ``dv/tg/formal``
+holds one unit at its shipped size, constrains the unit's inputs to what the
+rest of the block presents, and checks the outputs against reference
+bookkeeping of its own. Ordering and the absence of lost or duplicated items
+are proved on one watched item, which the solver may pick anywhere in a
+trace, so the property holds for every item.
+
+Yosys takes only clocked assertions of one expression, so every property is
+written a second time as concurrent SVA. The ``test-tg-*-formal`` targets
+drive the same harness with random stimulus in Verilator, with these SVA,
+the environment constraints as assertions and the unit's own assertions all
+enabled. Each simulation also counts the corner cases it must reach and
+fails if one is missing.
+
+The proofs are unbounded, by k-induction. Lemmas that tie the unit's
+internal state to the reference bookkeeping make the properties inductive.
+Every lemma is asserted too, so a wrong lemma fails the proof rather than
+weakening it. The cover task of each target shows that the constrained
+environment reaches the cases that matter.
+
+10.2 Properties
+---------------
+
+The proofs are listed in the following table.
+
+.. list-table:: Timing generator proofs
+   :header-rows: 1
+
+   * - Target
+     - Unit and size
+     - Properties
+   * - ``formal-tg-event-queue``
+     - ``tmu_tg_event_queue``, 4 entries, 20-bit fire cycles
+     - The past, order and full checks and their cause are exactly those of
+       section 8.2 of the specification, so an offer that fails a check is
+       never taken. At most 4 events are pending. The watched event leaves
+       once, in its fire cycle, with its code and action, and no event leaves
+       unless one is pending. An event is taken only with a fire cycle after
+       that of every pending event, so events leave in strictly increasing
+       fire cycles. A flush empties the queue, and no flushed event leaves.
+       ``empty_o`` is high exactly when nothing is pending after the cycle.
+   * - ``formal-tg-result``
+     - ``tmu_tg_result``, 32 entries, 8 pins, 2 lanes
+     - Results leave in vector order with SEQ equal to the number of earlier
+       results, and never ahead of the issue. The watched vector leaves
+       exactly in cycle R_v = max(c_v + 3, R_(v-1) + 1) with its compared
+       mask, fail mask and last flag. The error result of an abort leaves
+       exactly when section 10.2 of the specification requires it, with its
+       word. The reorder buffer error is reported exactly when a vector is
+       issued with 32 earlier vectors of the run outstanding, with that
+       vector's number.
+   * - ``formal-tg-period``
+     - ``tmu_tg_period``, 64 sets, 16-entry FIFO
+     - A vector is issued only by the source of the current state and never
+       in the abort cycle. Every vector of a run or calibration has the exact
+       t0 of section 4.3 of the specification (s + LEAD, then the sum of the
+       periods) and is issued in the cycle i with i + LEAD - 1 ≤ t0 <
+       i + LEAD. Vector numbers count up by one from the arm. Nothing is
+       issued after the END vector or the last calibration vector. STATE is
+       DRAINING for exactly RETURN_LAT cycles after the abort cycle and IDLE
+       in the next.
+
+The result unit sees an outcome one cycle after its return, because the pin
+slice registers it. The harness therefore takes c_v as the cycle of the last
+outcome less one, or the issue cycle plus 3 for a vector without compares.
+
+10.3 Environment
+----------------
+
+The constraints of each harness are listed in the following table. Inputs
+not named are free in every cycle.
+
+.. list-table:: Proof environments
+   :header-rows: 1
+
+   * - Target
+     - Constraints
+   * - ``formal-tg-event-queue``
+     - reset in the first cycle, ``now_i`` advances by one per cycle from any
+       start value, one watched event at a time. Offers, fire cycles, codes,
+       flushes and later resets are free.
+   * - ``formal-tg-result``
+     - reset in the first cycle. A run leaves RUNNING in the cycle after an
+       abort, and a reorder error report is met by an abort. No vector is
+       issued in the abort cycle or after the END vector, and SEQ counts the
+       issues of the run. The watched vector gets one outcome per compared
+       pin, on either lane, after its issue cycle. Other outcomes are free,
+       except onto the entry allocated in the same cycle.
+   * - ``formal-tg-period``
+     - reset in the first cycle. One command at a time, ARM and CAL_ARM only
+       in IDLE, START only in ARMED and CAL_ARMED. Period table writes only in
+       IDLE with P ≥ T, CAL_PERIOD of 12 or more. An underrun or abort report
+       comes back as ``fatal_i`` in the next cycle. Vectors, ``start_i``,
+       ABORT, the other errors and the run end inputs are free.
+
+10.4 Results
+------------
+
+The targets gave the results of the following table on a shared 8-core
+machine. Every proof is unbounded, so no depth limits its claim. The depth
+given is the induction length.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Proof
+     - Covers
+     - Simulation
+   * - ``formal-tg-event-queue``
+     - smtbmc bitwuzla, k-induction depth 2
+     - pass, 12 s
+     - 4 of 4 by depth 12, 1 s
+     - ``test-tg-event-queue-formal``, 1,000,000 cycles, pass
+   * - ``formal-tg-result``
+     - smtbmc bitwuzla, k-induction depth 2
+     - pass, 4 s
+     - 3 of 3 by depth 16, 3 s
+     - ``test-tg-result-formal``, 400,000 cycles, pass
+   * - ``formal-tg-period``
+     - smtbmc bitwuzla, k-induction depth 3
+     - pass, 98 s
+     - 3 of 3 by depth 24, 4 s
+     - ``test-tg-period-formal``, 400,000 cycles, pass
+
+The covers of the result unit stop at depth 16, so the reorder buffer error
+with its 32 outstanding vectors is reached only by the simulation, 245 times
+in a run with ``SEED`` 1. The proofs check the units alone. The fire cycles
+that the pin slice computes and the wiring of the top are covered by the
+cases of section 8.
