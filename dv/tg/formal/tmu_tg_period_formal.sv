@@ -85,7 +85,6 @@ module tmu_tg_period_formal
   logic [T0_W-1:0]     start_t0;
   logic [T0_W-1:0]     next_t0;
   logic [T0_W-1:0]     issue_lead;
-  tg_state_e           state_q;
   logic [CYCLE_W-1:0]  now_q;
   logic                first_q;
   logic [T0_W-1:0]     last_t0_q;
@@ -108,7 +107,6 @@ module tmu_tg_period_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= ST_IDLE;
       now_q           <= '0;
       first_q         <= 1'b0;
       last_t0_q       <= '0;
@@ -119,7 +117,6 @@ module tmu_tg_period_formal
       seq_q           <= '0;
       drain_age_q     <= '0;
     end else begin
-      state_q <= state;
       now_q   <= now;
 
       // Start cycle s is the last ARMED or CAL_ARMED cycle
