@@ -1096,7 +1096,7 @@ generator RTL. Each row is one line of one unit with its old text, its new
 text, the operator that made it and the make target that must fail on it. A
 row is only ever applied to a copy of the tree. ``scripts/mutants_draw.py
 --split`` drew the lines with ``shuf`` from a fixed random source and took
-each fault from the fixed operator list of the first block's table. The
+each fault from the script's fixed list of operators. The
 draws were spread over the units by size and split evenly between control
 and data logic, as given in the following table.
 
@@ -1209,8 +1209,9 @@ given there. The results are given in the following table.
    * - survivors
      - 0
    * - run time
-     - 3 min 11 s with ``JOBS=4`` at a load of about 5, and 6 min 39 s
-       with ``JOBS=6`` at a load of about 12, on a shared 8-core machine
+     - 3 min 11 s with ``JOBS=4`` at a load of about 5, on a shared 8-core
+       machine. An earlier run without the unmutated copy took 6 min 39 s
+       with ``JOBS=6`` at a load of about 12.
 
 eqy cannot prove M05 because it matches the tied tag inputs of the four
 drive queues by name. It proves 2,739 of the 2,747 partitions of
