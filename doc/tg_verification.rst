@@ -1079,3 +1079,276 @@ table on a shared 8-core machine. No line or branch is left uncovered.
    * - run time
      - 2 min 53 s from an empty build folder, 79 cases (one a known issue)
        and 1 unit test
+
+10. Proofs
+==========
+
+10.1 Method
+-----------
+
+``make formal`` runs three SymbiYosys proofs of timing generator units next
+to those of the time-measurement unit. Each harness in ``dv/tg/formal``
+holds one unit at its shipped size, constrains the unit's inputs to what the
+rest of the block presents, and checks the outputs against reference
+bookkeeping of its own. Ordering and the absence of lost or duplicated items
+are proved on one watched item, which the solver may pick anywhere in a
+trace, so the property holds for every item.
+
+Yosys takes only clocked assertions of one expression, so every property is
+written a second time as concurrent SVA. The ``test-tg-*-formal`` targets
+drive the same harness with random stimulus in Verilator, with these SVA,
+the environment constraints as assertions and the unit's own assertions all
+enabled. Each simulation also counts the corner cases it must reach and
+fails if one is missing.
+
+The proofs are unbounded, by k-induction. Lemmas that tie the unit's
+internal state to the reference bookkeeping make the properties inductive.
+Every lemma is asserted too, so a wrong lemma fails the proof rather than
+weakening it. The cover task of each target shows that the constrained
+environment reaches the cases that matter.
+
+10.2 Properties
+---------------
+
+The proofs are listed in the following table.
+
+.. list-table:: Timing generator proofs
+   :header-rows: 1
+
+   * - Target
+     - Unit and size
+     - Properties
+   * - ``formal-tg-event-queue``
+     - ``tmu_tg_event_queue``, 4 entries, 20-bit fire cycles
+     - The past, order and full checks and their cause are exactly those of
+       section 8.2 of the specification, so an offer that fails a check is
+       never taken. At most 4 events are pending. The watched event leaves
+       once, in its fire cycle, with its code and action, and no event leaves
+       unless one is pending. An event is taken only with a fire cycle after
+       that of every pending event, so events leave in strictly increasing
+       fire cycles. A flush empties the queue, and no flushed event leaves.
+       ``empty_o`` is high exactly when nothing is pending after the cycle.
+   * - ``formal-tg-result``
+     - ``tmu_tg_result``, 32 entries, 8 pins, 2 lanes
+     - Results leave in vector order with SEQ equal to the number of earlier
+       results, and never ahead of the issue. The watched vector leaves
+       exactly in cycle R_v = max(c_v + 3, R_(v-1) + 1) with its compared
+       mask, fail mask and last flag. The error result of an abort leaves
+       exactly when section 10.2 of the specification requires it, with its
+       word. The reorder buffer error is reported exactly when a vector is
+       issued with 32 earlier vectors of the run outstanding, with that
+       vector's number.
+   * - ``formal-tg-period``
+     - ``tmu_tg_period``, 64 sets, 16-entry FIFO
+     - A vector is issued only by the source of the current state and never
+       in the abort cycle. Every vector of a run or calibration has the exact
+       t0 of section 4.3 of the specification (s + LEAD, then the sum of the
+       periods) and is issued in the cycle i with i + LEAD - 1 ≤ t0 <
+       i + LEAD. Vector numbers count up by one from the arm. Nothing is
+       issued after the END vector or the last calibration vector. STATE is
+       DRAINING for exactly RETURN_LAT cycles after the abort cycle and IDLE
+       in the next.
+
+The result unit sees an outcome one cycle after its return, because the pin
+slice registers it. The harness therefore takes c_v as the cycle of the last
+outcome less one, or the issue cycle plus 3 for a vector without compares.
+
+10.3 Environment
+----------------
+
+The constraints of each harness are listed in the following table. Inputs
+not named are free in every cycle.
+
+.. list-table:: Proof environments
+   :header-rows: 1
+
+   * - Target
+     - Constraints
+   * - ``formal-tg-event-queue``
+     - reset in the first cycle, ``now_i`` advances by one per cycle from any
+       start value, one watched event at a time. Offers, fire cycles, codes,
+       flushes and later resets are free.
+   * - ``formal-tg-result``
+     - reset in the first cycle. A run leaves RUNNING in the cycle after an
+       abort, and a reorder error report is met by an abort. No vector is
+       issued in the abort cycle or after the END vector, and SEQ counts the
+       issues of the run. The watched vector gets one outcome per compared
+       pin, on either lane, after its issue cycle. Other outcomes are free,
+       except onto the entry allocated in the same cycle.
+   * - ``formal-tg-period``
+     - reset in the first cycle. One command at a time, ARM and CAL_ARM only
+       in IDLE, START only in ARMED and CAL_ARMED. Period table writes only in
+       IDLE with P ≥ T, CAL_PERIOD of 12 or more. An underrun or abort report
+       comes back as ``fatal_i`` in the next cycle. Vectors, ``start_i``,
+       ABORT, the other errors and the run end inputs are free.
+
+10.4 Results
+------------
+
+The targets gave the results of the following table on a shared 8-core
+machine. Every proof is unbounded, so no depth limits its claim. The depth
+given is the induction length.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Proof
+     - Covers
+     - Simulation
+   * - ``formal-tg-event-queue``
+     - smtbmc bitwuzla, k-induction depth 2
+     - pass, 12 s
+     - 4 of 4 by depth 12, 1 s
+     - ``test-tg-event-queue-formal``, 1,000,000 cycles, pass
+   * - ``formal-tg-result``
+     - smtbmc bitwuzla, k-induction depth 2
+     - pass, 4 s
+     - 3 of 3 by depth 16, 3 s
+     - ``test-tg-result-formal``, 400,000 cycles, pass
+   * - ``formal-tg-period``
+     - smtbmc bitwuzla, k-induction depth 3
+     - pass, 98 s
+     - 3 of 3 by depth 24, 4 s
+     - ``test-tg-period-formal``, 400,000 cycles, pass
+
+The covers of the result unit stop at depth 16, so the reorder buffer error
+with its 32 outstanding vectors is reached only by the simulation, 245 times
+in a run with ``SEED`` 1. The proofs check the units alone. The fire cycles
+that the pin slice computes and the wiring of the top are covered by the
+cases of section 8.
+
+11. Mutants
+===========
+
+11.1 Table
+----------
+
+``dv/tg/mutants/mutants.tsv`` holds 30 deliberate test bugs in the timing
+generator RTL. Each row is one line of one unit with its old text, its new
+text, the operator that made it and the make target that must fail on it. A
+row is only ever applied to a copy of the tree. ``scripts/mutants_draw.py
+--split`` drew the lines with ``shuf`` from a fixed random source and took
+each fault from the script's fixed list of operators. The
+draws were spread over the units by size and split evenly between control
+and data logic, as given in the following table.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - Unit
+     - Control
+     - Data
+     - Target
+   * - ``tmu_tg_pin``
+     - 3
+     - 3
+     - ``test-tg-pin``
+   * - ``tmu_tg_event_queue``
+     - 1
+     - 1
+     - ``test-tg-pin``
+   * - ``tmu_tg_edge_calc``
+     - 0
+     - 1
+     - ``test-tg-pin``
+   * - ``tmu_tg_regs``
+     - 3
+     - 4
+     - ``test-tg-regs-cases``
+   * - ``tmu_tg_period``
+     - 3
+     - 2
+     - ``test-tg-run-cases``
+   * - ``tmu_tg_result``
+     - 3
+     - 0
+     - ``test-tg-run-cases``
+   * - ``tmu_tg_cal``
+     - 2
+     - 4
+     - ``test-tg-cal-cases``
+
+A line counts as control when it branches (``if``, ``case`` or a
+conditional operator), assigns a one-bit constant, or names a control
+signal such as a valid, state, flush, pointer, error, step or phase (the
+``CONTROL`` pattern of the draw script). Every other line counts as data.
+Loop headers and declarations are not drawn. The result unit has no data
+line that an operator can change apart from two counters, so its three rows
+are control.
+
+A row follows its line by text, and its line number is the current one. A
+row whose line no longer exists, or whose mutated tree does not elaborate,
+leaves the table for ``dv/tg/mutants/removed.tsv``, and further draws only
+add rows. No row has left so far.
+
+11.2 Targets
+------------
+
+Each row names the cheapest target expected to fail on it, chosen before the
+first run. The targets are listed in the following table.
+
+.. list-table:: Mutant targets
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``test-tg-pin``
+     - pin slice unit test (section 3.5)
+   * - ``test-tg-regs-cases``
+     - 10 cases of registers, commands, interrupts and access checks
+   * - ``test-tg-run-cases``
+     - 29 cases of runs, issue, results and run errors
+   * - ``test-tg-cal-cases``
+     - 8 cases of calibration outcomes, aborts and resets
+
+The case lists are in ``dv/tg/mutants/mutants.mk``. Row M21 sets the period
+of the calibration vectors in the period generator. Its target was changed
+from ``test-tg-run-cases`` to ``test-tg-cal-cases`` after the first run,
+because no run case issues a calibration vector.
+
+A row is killed when its target fails on a check: a checker difference, an
+assertion, a ``FAIL`` line of the unit test or the cycle watchdog of a
+testbench. A failed build and a wall-clock time-out of a case are not kills.
+
+11.3 Results
+------------
+
+``make mutants-tg`` applies every row to its own copy of the tree under
+``build/mutants_tg``, checks that slang elaborates the copy with
+``tmu_tg_top`` as top, and runs the row's target there, ``JOBS`` rows at a
+time. Every target is also run on an unmutated copy, and the run fails when
+one of them fails there, so a broken target cannot count as a kill. A
+survivor listed in ``dv/tg/mutants/equivalent.tsv`` passes only when
+eqy proves the mutated unit equal to the original in the same run. Each
+partition is first given to yosys ``sat`` for up to 30 s and then to sby.
+A survivor listed in ``dv/tg/mutants/waivers.tsv`` passes with the reason
+given there. The results are given in the following table.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - rows
+     - 30 (15 control, 15 data)
+   * - killed
+     - 26
+   * - proved equal by eqy
+     - 2 (M09 and M14, a slice widened past the field it is assigned to)
+   * - waived
+     - 2 (M05, the tag of a drive queue that nothing reads, and M23, a reset
+       value cleared before the flag can be read)
+   * - survivors
+     - 0
+   * - run time
+     - 3 min 11 s with ``JOBS=4`` at a load of about 5, on a shared 8-core
+       machine. An earlier run without the unmutated copy took 6 min 39 s
+       with ``JOBS=6`` at a load of about 12.
+
+eqy cannot prove M05 because it matches the tied tag inputs of the four
+drive queues by name. It proves 2,739 of the 2,747 partitions of
+``tmu_tg_pin`` equal, and the eight left are those inputs. M23 is equal only
+in the context of the block, because the result unit alone takes its state
+as a free input.
