@@ -458,8 +458,8 @@ of them tests that reading.
    * - Point
      - Reading taken
    * - write with no strobe
-     - completes without PSLVERR and changes nothing at any address, mapped
-       or not
+     - changes nothing, and completes with PSLVERR only at an unmapped or
+       unaligned address
    * - PRDATA of a write or of an access with PSLVERR
      - not defined, not checked
    * - DESKEW read
