@@ -633,8 +633,8 @@ following table.
 ------------------------------------------------------
 
 The top-level cases, a reading of the RTL against the specification by a
-reviewer who had no part in it, and the probe cases written from that reading
-found the following faults. Each was fixed, and its case passes.
+reviewer who had no part in it, the probe cases written from that reading and
+the random stress cases found the following faults. Each was fixed, and its case passes.
 
 .. list-table:: Faults found
    :header-rows: 1
@@ -668,7 +668,8 @@ found the following faults. Each was fixed, and its case passes.
      - moderate
      - The run or calibration ends normally and the abort is recorded
        (section 13).
-     - ``tg_probe_abort_last_cycle``, ``tg_probe_abort_cal_last_cycle``
+     - ``tg_probe_abort_last_cycle``, ``tg_probe_abort_cal_last_cycle``,
+       ``tg_stress_1``, ``tg_stress_7``
    * - An abort in the issue cycle of the first vector of phase E0 left the
        fixture in loopback, and an assertion of the calibration engine
        stopped the simulation.
