@@ -46,11 +46,22 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION     = 40
+# The register file has about 2,550 ports for 4,800 cells, so its die is set
+# by the pin perimeter rather than by utilization.
+DIE_tmu_tg_regs             = 0 0 70 70
+CORE_tmu_tg_regs            = 2 2 68 68
+
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
+
+ifneq ($(DIE_$(TG_UNIT)),)
+export DIE_AREA             = $(DIE_$(TG_UNIT))
+export CORE_AREA            = $(CORE_$(TG_UNIT))
+else
+export CORE_UTILIZATION     = 40
+endif
 
 # ----------------------------------------------------------------------------
 # Layout, unit by unit

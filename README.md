@@ -102,7 +102,7 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
 | top-level cases against the reference model | | 118 of 118 pass | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
-| mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy), the whole table on the tree before the record-order fix of `tmu_stream_out`, its two rows in that file (M11, M12) killed again on this tree | `make mutants` |
+| mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
 | calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
 | control outputs known after a reset from X | 26 of 26 bits | 26 of 26 bits | `make gate-reset` |
 
@@ -240,19 +240,35 @@ RTL of this tree.
 | events against the reference model, random programs over all 64 sets | bit-exact | bit-exact, 28,653 events | `make target-tg-events` |
 | spread of device-plane times after calibration, 48 channels, 64 samples, 2 ps RMS jitter, skews over +-1.5 ns | 2.5 steps (27.1 ps) | 1.81, 1.68 and 2.07 steps (19.7, 18.2 and 22.5 ps) on three seeds | `make target-tg-cal` |
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
-| top-level cases against the reference model | | 56 of 56 pass | `make test-tg` |
-| cells after synthesis | | 127,530 and 8 macros, 30,084 um^2 | `make synth-tg` |
+| top-level cases against the reference model | | 89 of 89 pass | `make test-tg` |
 | line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points | `make coverage-tg` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +669.5 ps and +884.4 ps | `make synth-tg` |
+| proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` |
+| mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons) | `make mutants-tg` |
+| cells after synthesis | | 132,327 and 8 macros, 30,532 um^2 | `make synth-tg` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +644.4 ps and +872.4 ps | `make synth-tg` |
 
 The synthesis figures are for the whole block before placement, with ideal
-clocks and no wires. Hold is left to layout there. The block has not been
-laid out.
+clocks and no wires. Hold is left to layout there. The block is about twice
+the size first estimated for it, mostly in the 48 event queues with their
+checks and the per-pin pipelines.
+
+The units of `tmu_tg_top` are laid out one at a time by `make pnr-tg-<unit>`
+from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
+fast (BC) corners, and checked by `scripts/pnr_report.py`. The following runs
+have every net routed and no router DRC violation. Slacks are in ps.
+
+| Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+TG_PNR_ROWS
 
 ### Known issues
 
-- The timing generator has been synthesized but not laid out, and no
-  gate-level run has been made of it.
+- TG_PNR_NOTE The top-level wiring of the timing generator
+  has not been laid out, and no gate-level run has been made of it.
+- The abort of a run is the OR of the registered error reports, used in the
+  same cycle by every event queue, lane record and the reorder buffer (about
+  2,500 loads). It meets timing after synthesis, but the whole block has not
+  been laid out, so the wire delay of that net is not known.
 - The RTL of both blocks keeps the house layout with aligned columns, but it
   is not the output of `verible-verilog-format`, which rewrites the port and
   declaration alignment of every file.
@@ -277,15 +293,16 @@ scripts), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `test` and `mutants` |
+| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `test`, `mutants` and `mutants-tg` |
 | `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` and `rtl/tg.f` |
 | `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
 | `make test` | unit tests and every top-level case of both blocks against their reference models |
 | `make test-tg` | the timing generator's top-level cases (`TG_CASES=` names a subset) |
 | `make target-tg-rate`, `target-tg-events`, `target-tg-cal` | the timing generator's rate, event and calibration targets |
 | `make synth-tg` | synthesis of `tmu_tg_top` on ASAP7 and timing at both corners |
+| `make pnr-tg-<unit>` | layout of one timing generator unit, for example `make pnr-tg-tmu_tg_pin` |
 | `make formal` | SymbiYosys proofs at small sizes |
-| `make mutants` | deliberate one-line faults, each run against its test |
+| `make mutants`, `make mutants-tg` | deliberate one-line faults of each block, each run against its test |
 | `make coverage` | line, branch and cover-point coverage of every test |
 | `make coverage-tg` | the same for the timing generator, over its cases and its unit test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
