@@ -597,9 +597,10 @@ values worked out by hand from the specification.
 8. Cases
 ========
 
-The cases are in ``dv/tg/tests/cases``. Every case except ``smoke`` and the
-stress cases of section 8.1 is written by ``dv/tg/tests/gen_cases.py`` from
-fixed seeds and committed with it, and ``gen_cases.py --check`` fails when a committed file differs from the
+The cases are in ``dv/tg/tests/cases``. Every case except ``smoke``, the
+stress cases of section 8.1 and the probe cases of section 8.2 is written by
+``dv/tg/tests/gen_cases.py`` from fixed seeds and committed with it, and
+``gen_cases.py --check`` fails when a committed file differs from the
 generator's output. A case holds stimulus only.
 
 The generator keeps its own copy of the time rules of the specification
@@ -917,6 +918,62 @@ count dropped and spurious returns.
      - 16
      - 10
      - 20
+
+8.2 Probe Cases
+---------------
+
+The probe cases ``tg_probe_*`` are written by
+``dv/tg/tests/gen_review_cases.py`` from a reading of the RTL against the
+specification by a reviewer who had no part in the RTL. Each probes a cycle
+boundary, a limit or a meeting of requests, and each is kept as a regression
+case whether it found a fault or not. They are listed in the following table.
+
+.. list-table:: Probe cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``tg_probe_cal_reg_busy``
+     - calibration register writes in CAL_ARMED and CALIBRATING refused
+   * - ``tg_probe_nostrobe_unmapped``
+     - writes without a strobe, PSLVERR only at unmapped or unaligned
+       addresses
+   * - ``tg_probe_abort_last_cycle``, ``tg_probe_abort_cal_last_cycle``
+     - ABORT in the last cycle of a run and of a calibration, recorded with
+       no abort
+   * - ``tg_probe_err_last_cycle``, ``tg_probe_cal_err_last_cycle``
+     - a spurious return in the last cycle of a run and of a calibration
+   * - ``tg_probe_fixture_abort_e0``
+     - abort cycle on the issue cycle of the first E0 vector, fixture route
+   * - ``tg_probe_abort_states``
+     - ABORT in the first RUNNING cycle, in DRAINING and with returns in the
+       abort cycle
+   * - ``tg_probe_rob_exact``, ``tg_probe_rob_timing_tie``
+     - reorder buffer at exactly 31 and 32 outstanding vectors, and its error
+       in the cycle of an order error of pin 0
+   * - ``tg_probe_queue_exact``
+     - event queue with 3 and 4 events pending at an entry
+   * - ``tg_probe_errors_one_cycle``
+     - several timing errors in one entry cycle and the record priority
+   * - ``tg_probe_round_carry``
+     - rounding of t0 with a carry into the next cycle and code 0
+   * - ``tg_probe_cycle_wrap``, ``tg_probe_seq_wrap``
+     - fire cycles past 2^20 at the largest period, and the 15-bit SEQ and
+       32-bit vector numbers past their wrap
+   * - ``tg_probe_cal_decide_abort``
+     - calibration aborted around the decision of a step
+   * - ``tg_probe_cal_range_limits``
+     - found deskews exactly at -256 and 255, and at -257 and 256, not found
+       at step 0 and at step 10
+   * - ``tg_probe_cal_noref_both``
+     - two instances calibrated with REF_ENABLE clear on both
+   * - ``tg_probe_cal_reset``
+     - reset of one instance in mid-calibration while the other drives the
+       reference
+   * - ``tg_probe_cal_macro``
+     - macro errors in a calibration
+   * - ``tg_probe_cal_ties``
+     - search steps with exactly N/2 high returns
 
 9. Coverage
 ===========
