@@ -242,29 +242,38 @@ RTL of this tree.
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
 | top-level cases against the reference model | | 89 of 89 pass | `make test-tg` |
 | line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points | `make coverage-tg` |
-| proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` |
+| proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` (`formal-tg-*`) |
 | mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons) | `make mutants-tg` |
 | cells after synthesis | | 132,327 and 8 macros, 30,532 um^2 | `make synth-tg` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +644.4 ps and +872.4 ps | `make synth-tg` |
 
 The synthesis figures are for the whole block before placement, with ideal
-clocks and no wires. Hold is left to layout there. The block is about twice
-the size first estimated for it, mostly in the 48 event queues with their
-checks and the per-pin pipelines.
+clocks and no wires. Hold is left to layout there. Most of the cells are in
+the 48 event queues with their checks and in the per-pin pipelines.
 
 The units of `tmu_tg_top` are laid out one at a time by `make pnr-tg-<unit>`
 from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
-fast (BC) corners, and checked by `scripts/pnr_report.py`. The following runs
-have every net routed and no router DRC violation. Slacks are in ps.
+fast (BC) corners, and checked by `scripts/pnr_report.py`. The event queues
+and edge adders are laid out inside `tmu_tg_pin`. The following runs have
+every net routed and no router DRC violation. Slacks are in ps. A first run
+of `tmu_tg_pin` with a hold margin of 10 ps missed fast-corner hold by 4.3 ps
+on three endpoints, so the configuration repairs hold with 30 ps, and the
+table shows that second run.
 
 | Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-TG_PNR_ROWS
+| `tmu_tg_period` | this tree | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
+| `tmu_tg_pin` (one pin, one macro) | this tree | 16,751 | +504.6 | +55.1 | +878.3 | +12.8 | pass |
+| `tmu_tg_cal` | this tree | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
+| `tmu_tg_result` | this tree | 8,993 | +989.3 | +67.7 | +1501.4 | +27.3 | pass |
+| `tmu_tg_regs` | this tree | 8,010 | +202.9 | +48.2 | +680.5 | +22.2 | pass |
 
 ### Known issues
 
-- TG_PNR_NOTE The top-level wiring of the timing generator
-  has not been laid out, and no gate-level run has been made of it.
+- The timing generator is laid out unit by unit. Its top-level wiring (the
+  reset synchronizer, the OR of the error reports and the connections of
+  eight pin slices) has not been laid out, and no gate-level run has been
+  made of its netlist.
 - The abort of a run is the OR of the registered error reports, used in the
   same cycle by every event queue, lane record and the reorder buffer (about
   2,500 loads). It meets timing after synthesis, but the whole block has not
