@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# lint.sh : Verilator -Wall and slang on a shipped file list
+# lint.sh : Verilator -Wall, slang and Verible format check of a file list
 # ============================================================================
 set -euo pipefail
 
@@ -8,6 +8,7 @@ flist=$1
 out=$2
 top=${3:-tmu_top}
 mkdir -p "$out"
+: >"$out/format.log"
 
 status=0
 
@@ -29,6 +30,15 @@ fi
 if ! grep -q "Build succeeded: 0 errors, 0 warnings" "$out/slang.log"; then
   status=1
 fi
+
+# Verible, every file as the formatter leaves it under the project's flags
+for file in $(grep -v '^+' "$flist"); do
+  if ! verible-verilog-format --flagfile=rtl/lint/verible.flags --verify "$file" \
+      >>"$out/format.log" 2>&1; then
+    echo "lint: $file is not formatted (verible-verilog-format --flagfile=rtl/lint/verible.flags)"
+    status=1
+  fi
+done
 
 if [ "$status" -ne 0 ]; then
   echo "lint: FAIL ($flist)"

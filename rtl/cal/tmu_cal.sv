@@ -7,42 +7,42 @@
 module tmu_cal
   import tmu_pkg::*;
 #(
-    parameter int unsigned HITS_LOG2 = 23
+  parameter int unsigned HITS_LOG2 = 23
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Commands and configuration
-    input  logic                            start_i,
-    input  logic                            stop_i,
-    input  logic                            swap_i,
-    input  logic                            continuous_i,
-    input  logic                            report_i,
-    input  logic            [TAP_NOM_W-1:0] tap_nominal_i,
-    output tmu_cal_status_t                 status_o,
-    output logic            [   HITS_W-1:0] hits_o,
-    output logic                            done_o,
+  // Commands and configuration
+  input  logic                            start_i,
+  input  logic                            stop_i,
+  input  logic                            swap_i,
+  input  logic                            continuous_i,
+  input  logic                            report_i,
+  input  logic            [TAP_NOM_W-1:0] tap_nominal_i,
+  output tmu_cal_status_t                 status_o,
+  output logic            [   HITS_W-1:0] hits_o,
+  output logic                            done_o,
 
-    // Line ownership and hits
-    output logic                              want_o,
-    input  logic                              grant_i,
-    input  logic [NUM_LINES-1:0][COUNT_W-1:0] dec_count_i,
+  // Line ownership and hits
+  output logic                              want_o,
+  input  logic                              grant_i,
+  input  logic [NUM_LINES-1:0][COUNT_W-1:0] dec_count_i,
 
-    // Table swap
-    output logic swap_pending_o,
-    input  logic job_boundary_i,
-    input  logic lookup_idle_i,
+  // Table swap
+  output logic swap_pending_o,
+  input  logic job_boundary_i,
+  input  logic lookup_idle_i,
 
-    // Fine lookup
-    input  logic                              lookup_valid_i,
-    input  logic [NUM_LINES-1:0][COUNT_W-1:0] lookup_count_i,
-    output logic [NUM_LINES-1:0][ FINE_W-1:0] lookup_fine_o,
+  // Fine lookup
+  input  logic                              lookup_valid_i,
+  input  logic [NUM_LINES-1:0][COUNT_W-1:0] lookup_count_i,
+  output logic [NUM_LINES-1:0][ FINE_W-1:0] lookup_fine_o,
 
-    // Calibration records
-    output logic        rec_valid_o,
-    output logic [63:0] rec_data_o,
-    output logic        rec_last_o,
-    input  logic        rec_ready_i
+  // Calibration records
+  output logic        rec_valid_o,
+  output logic [63:0] rec_data_o,
+  output logic        rec_last_o,
+  input  logic        rec_ready_i
 );
 
   // ==========================================================================
@@ -115,17 +115,17 @@ module tmu_cal
   // ==========================================================================
   // Collection state
   // ==========================================================================
-  assign start_req = start_i || (swap_fire && continuous_i);
+  assign start_req     = start_i || (swap_fire && continuous_i);
   assign standby_valid = bank_valid_q[!active_q];
-  assign clearing = (state_q == CAL_CLEAR);
-  assign hit_take = grant_i && (state_q == CAL_COLLECT);
-  assign hits_busy = (hit_delay_q != '0) || (line_hit_busy != '0);
-  assign pass_begin = (state_q == CAL_DRAIN) && !hits_busy && !swap_pending_q && !stop_i;
-  assign pass_end = (state_q == CAL_PASS) && (line_done_q == '1);
+  assign clearing      = (state_q == CAL_CLEAR);
+  assign hit_take      = grant_i && (state_q == CAL_COLLECT);
+  assign hits_busy     = (hit_delay_q != '0) || (line_hit_busy != '0);
+  assign pass_begin    = (state_q == CAL_DRAIN) && !hits_busy && !swap_pending_q && !stop_i;
+  assign pass_end      = (state_q == CAL_PASS) && (line_done_q == '1);
 
   // A stop drops the hits still in the decoder delay and the line pipelines
   // so that none of them reaches a histogram during the clear.
-  assign hit_flush = stop_i && (state_q != CAL_PASS);
+  assign hit_flush     = stop_i && (state_q != CAL_PASS);
 
   always_comb begin
     state_d = state_q;
@@ -263,7 +263,7 @@ module tmu_cal
         || ((phase_q == PHASE_BEATS) && (rec_line_q == LINE_IDX_W'(line)) && rec_ready_i);
   end
 
-  assign done_o = done_q;
+  assign done_o    = done_q;
 
   // ==========================================================================
   // Tables and swap
@@ -305,30 +305,30 @@ module tmu_cal
   // ==========================================================================
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     tmu_cal_line #(
-        .HITS_LOG2(HITS_LOG2)
+      .HITS_LOG2(HITS_LOG2)
     ) u_cal_line (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .hit_valid_i   (hit_delay_q[DEC_LAT-1]),
-        .hit_count_i   (dec_count_i[line]),
-        .flush_i       (hit_flush),
-        .hit_busy_o    (line_hit_busy[line]),
-        .clear_valid_i (clearing),
-        .clear_word_i  (clear_word_q),
-        .pass_start_i  (pass_start_q[line]),
-        .pass_busy_o   (line_pass_busy[line]),
-        .pass_valid_o  (line_valid[line]),
-        .pass_ready_i  (line_ready[line]),
-        .pass_bin_o    (line_bin[line]),
-        .pass_hits_o   (line_hits[line]),
-        .pass_center_o (line_center[line]),
-        .pass_done_o   (line_done[line]),
-        .active_i      (active_q),
-        .table_valid_i (bank_valid_q[active_q]),
-        .tap_nominal_i (tap_nominal_i),
-        .lookup_valid_i(lookup_valid_i),
-        .lookup_count_i(lookup_count_i[line]),
-        .lookup_fine_o (lookup_fine_o[line])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hit_valid_i   (hit_delay_q[DEC_LAT-1]),
+      .hit_count_i   (dec_count_i[line]),
+      .flush_i       (hit_flush),
+      .hit_busy_o    (line_hit_busy[line]),
+      .clear_valid_i (clearing),
+      .clear_word_i  (clear_word_q),
+      .pass_start_i  (pass_start_q[line]),
+      .pass_busy_o   (line_pass_busy[line]),
+      .pass_valid_o  (line_valid[line]),
+      .pass_ready_i  (line_ready[line]),
+      .pass_bin_o    (line_bin[line]),
+      .pass_hits_o   (line_hits[line]),
+      .pass_center_o (line_center[line]),
+      .pass_done_o   (line_done[line]),
+      .active_i      (active_q),
+      .table_valid_i (bank_valid_q[active_q]),
+      .tap_nominal_i (tap_nominal_i),
+      .lookup_valid_i(lookup_valid_i),
+      .lookup_count_i(lookup_count_i[line]),
+      .lookup_fine_o (lookup_fine_o[line])
     );
   end
 
@@ -450,7 +450,8 @@ module tmu_cal
   `TMU_COVER(c_swap, swap_fire, clk_i, rst_ni)
   `TMU_COVER(c_swap_command, swap_i && standby_valid, clk_i, rst_ni)
   `TMU_COVER(c_continuous, swap_fire && continuous_i, clk_i, rst_ni)
-  `TMU_COVER(c_reset_in_collect, !rst_ni && $past(rst_ni) && $past(state_q == CAL_COLLECT), clk_i, 1'b1)
+  `TMU_COVER(c_reset_in_collect, !rst_ni && $past(rst_ni) && $past(state_q == CAL_COLLECT), clk_i,
+             1'b1)
   `TMU_COVER(c_reset_in_pass, !rst_ni && $past(rst_ni) && $past(state_q == CAL_PASS), clk_i, 1'b1)
 
 endmodule

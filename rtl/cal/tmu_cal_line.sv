@@ -7,39 +7,39 @@
 module tmu_cal_line
   import tmu_pkg::*;
 #(
-    parameter  int unsigned HITS_LOG2   = 23,
-    localparam int unsigned HIST_ADDR_W = BIN_W - 1
+  parameter  int unsigned HITS_LOG2   = 23,
+  localparam int unsigned HIST_ADDR_W = BIN_W - 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Hits
-    input  logic               hit_valid_i,
-    input  logic [COUNT_W-1:0] hit_count_i,
-    input  logic               flush_i,
-    output logic               hit_busy_o,
+  // Hits
+  input  logic               hit_valid_i,
+  input  logic [COUNT_W-1:0] hit_count_i,
+  input  logic               flush_i,
+  output logic               hit_busy_o,
 
-    // Histogram clear
-    input logic                   clear_valid_i,
-    input logic [HIST_ADDR_W-1:0] clear_word_i,
+  // Histogram clear
+  input logic                   clear_valid_i,
+  input logic [HIST_ADDR_W-1:0] clear_word_i,
 
-    // Cumulative pass
-    input  logic              pass_start_i,
-    output logic              pass_busy_o,
-    output logic              pass_valid_o,
-    input  logic              pass_ready_i,
-    output logic [ BIN_W-1:0] pass_bin_o,
-    output logic [HITS_W-1:0] pass_hits_o,
-    output logic [FINE_W-1:0] pass_center_o,
-    output logic              pass_done_o,
+  // Cumulative pass
+  input  logic              pass_start_i,
+  output logic              pass_busy_o,
+  output logic              pass_valid_o,
+  input  logic              pass_ready_i,
+  output logic [ BIN_W-1:0] pass_bin_o,
+  output logic [HITS_W-1:0] pass_hits_o,
+  output logic [FINE_W-1:0] pass_center_o,
+  output logic              pass_done_o,
 
-    // Center tables and lookup
-    input  logic                 active_i,
-    input  logic                 table_valid_i,
-    input  logic [TAP_NOM_W-1:0] tap_nominal_i,
-    input  logic                 lookup_valid_i,
-    input  logic [  COUNT_W-1:0] lookup_count_i,
-    output logic [   FINE_W-1:0] lookup_fine_o
+  // Center tables and lookup
+  input  logic                 active_i,
+  input  logic                 table_valid_i,
+  input  logic [TAP_NOM_W-1:0] tap_nominal_i,
+  input  logic                 lookup_valid_i,
+  input  logic [  COUNT_W-1:0] lookup_count_i,
+  output logic [   FINE_W-1:0] lookup_fine_o
 );
 
   // ==========================================================================
@@ -79,16 +79,16 @@ module tmu_cal_line
   logic [HIST_WORD_W-1:0] hist_rdata;
 
   tmu_ram_1r1w #(
-      .DEPTH(HIST_WORDS),
-      .WIDTH(HIST_WORD_W)
+    .DEPTH(HIST_WORDS),
+    .WIDTH(HIST_WORD_W)
   ) u_hist_ram (
-      .clk_i  (clk_i),
-      .we_i   (hist_we),
-      .waddr_i(hist_waddr),
-      .wdata_i(hist_wdata),
-      .re_i   (hist_re),
-      .raddr_i(hist_raddr),
-      .rdata_o(hist_rdata)
+    .clk_i  (clk_i),
+    .we_i   (hist_we),
+    .waddr_i(hist_waddr),
+    .wdata_i(hist_wdata),
+    .re_i   (hist_re),
+    .raddr_i(hist_raddr),
+    .rdata_o(hist_rdata)
   );
 
   // ==========================================================================
@@ -183,19 +183,19 @@ module tmu_cal_line
   end
 
   tmu_fifo #(
-      .WIDTH(HIST_WORD_W),
-      .DEPTH(FIFO_DEPTH)
+    .WIDTH(HIST_WORD_W),
+    .DEPTH(FIFO_DEPTH)
   ) u_word_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (pass_start_i),
-      .in_valid_i (read_inflight_q),
-      .in_data_i  (hist_rdata),
-      .in_ready_o (fifo_in_ready),
-      .out_valid_o(fifo_out_valid),
-      .out_data_o (fifo_out_data),
-      .out_ready_i(fifo_pop),
-      .level_o    (fifo_level)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (pass_start_i),
+    .in_valid_i (read_inflight_q),
+    .in_data_i  (hist_rdata),
+    .in_ready_o (fifo_in_ready),
+    .out_valid_o(fifo_out_valid),
+    .out_data_o (fifo_out_data),
+    .out_ready_i(fifo_pop),
+    .level_o    (fifo_level)
   );
 
   // ==========================================================================
@@ -383,15 +383,15 @@ module tmu_cal_line
     assign bank_write[bank] = write_valid_q && (pass_bank_q == 1'(bank));
 
     tmu_ram_1p #(
-        .DEPTH(NUM_TAPS),
-        .WIDTH(FINE_W)
+      .DEPTH(NUM_TAPS),
+      .WIDTH(FINE_W)
     ) u_table_ram (
-        .clk_i  (clk_i),
-        .en_i   (bank_read[bank] || bank_write[bank]),
-        .we_i   (bank_write[bank]),
-        .addr_i (bank_write[bank] ? write_bin_q : lookup_bin),
-        .wdata_i(write_center_q),
-        .rdata_o(bank_rdata[bank])
+      .clk_i  (clk_i),
+      .en_i   (bank_read[bank] || bank_write[bank]),
+      .we_i   (bank_write[bank]),
+      .addr_i (bank_write[bank] ? write_bin_q : lookup_bin),
+      .wdata_i(write_center_q),
+      .rdata_o(bank_rdata[bank])
     );
   end
 

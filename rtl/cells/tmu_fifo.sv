@@ -5,27 +5,27 @@
 `include "tmu_assert.svh"
 
 module tmu_fifo #(
-  parameter int unsigned WIDTH   = 8,
-  parameter int unsigned DEPTH   = 4,
+  parameter  int unsigned WIDTH   = 8,
+  parameter  int unsigned DEPTH   = 4,
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
   input  logic               flush_i,
   input  logic               in_valid_i,
-  input  logic [WIDTH-1:0]   in_data_i,
+  input  logic [  WIDTH-1:0] in_data_i,
   output logic               in_ready_o,
   output logic               out_valid_o,
-  output logic [WIDTH-1:0]   out_data_o,
+  output logic [  WIDTH-1:0] out_data_o,
   input  logic               out_ready_i,
   output logic [LEVEL_W-1:0] level_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0]   mem_q [DEPTH];
-  logic [PTR_W-1:0]   wr_ptr_q;
-  logic [PTR_W-1:0]   rd_ptr_q;
+  logic [  WIDTH-1:0] mem_q    [DEPTH];
+  logic [  PTR_W-1:0] wr_ptr_q;
+  logic [  PTR_W-1:0] rd_ptr_q;
   logic [LEVEL_W-1:0] level_q;
   logic               push;
   logic               pop;
@@ -35,8 +35,8 @@ module tmu_fifo #(
   assign out_data_o  = mem_q[rd_ptr_q];
   assign level_o     = level_q;
 
-  assign push = in_valid_i && in_ready_o;
-  assign pop  = out_valid_o && out_ready_i;
+  assign push        = in_valid_i && in_ready_o;
+  assign pop         = out_valid_o && out_ready_i;
 
   // Pointers and level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -67,7 +67,7 @@ module tmu_fifo #(
   end
 
   `TMU_ASSERT(a_level_range, level_q <= LEVEL_W'(DEPTH), clk_i, rst_ni)
-  `TMU_ASSERT(a_out_hold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o
-              && $stable(out_data_o), clk_i, rst_ni)
+  `TMU_ASSERT(a_out_hold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
+                          (out_data_o), clk_i, rst_ni)
 
 endmodule

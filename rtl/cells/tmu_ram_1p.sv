@@ -5,16 +5,16 @@
 `include "tmu_assert.svh"
 
 module tmu_ram_1p #(
-  parameter int unsigned DEPTH  = 256,
-  parameter int unsigned WIDTH  = 18,
+  parameter  int unsigned DEPTH  = 256,
+  parameter  int unsigned WIDTH  = 18,
   localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              clk_i,
   input  logic              en_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef TMU_USE_MACROS
@@ -25,12 +25,12 @@ module tmu_ram_1p #(
     logic [MACRO_W-1:0] macro_rdata;
 
     fakeram7_64x256 u_macro (
-      .clk     (clk_i),
-      .ce_in   (en_i),
-      .we_in   (we_i),
-      .addr_in (addr_i),
-      .wd_in   (MACRO_W'(wdata_i)),
-      .rd_out  (macro_rdata)
+      .clk    (clk_i),
+      .ce_in  (en_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (MACRO_W'(wdata_i)),
+      .rd_out (macro_rdata)
     );
 
     assign rdata_o = macro_rdata[WIDTH-1:0];
@@ -43,12 +43,12 @@ module tmu_ram_1p #(
     logic [MACRO_W-1:0] macro_rdata;
 
     fakeram7_256x32 u_macro (
-      .clk     (clk_i),
-      .ce_in   (en_i),
-      .we_in   (we_i),
-      .addr_in (addr_i),
-      .wd_in   (MACRO_W'(wdata_i)),
-      .rd_out  (macro_rdata)
+      .clk    (clk_i),
+      .ce_in  (en_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (MACRO_W'(wdata_i)),
+      .rd_out (macro_rdata)
     );
 
     assign rdata_o = macro_rdata[WIDTH-1:0];
@@ -57,7 +57,7 @@ module tmu_ram_1p #(
   end
 `else
   // Simulation model
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q   [DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

@@ -265,7 +265,9 @@ module tmu_coarse
     `TMU_ASSERT(a_rise_pairs, rise_o[line] |-> ##PAIR_DELAY pair_valid_o[line], clk_i, rst_ni)
     `TMU_ASSERT(a_pair_from_rise, pair_valid_o[line] |-> $past(rise_o[line], PAIR_DELAY), clk_i,
                 rst_ni)
-    `TMU_COVER(c_pair_unsafe, stage_valid_q[PAIR_DELAY-1] && (stage_unsafe_q[PAIR_DELAY-1] || ps_unsafe), clk_i, rst_ni)
+    `TMU_COVER(c_pair_unsafe,
+               stage_valid_q[PAIR_DELAY-1] && (stage_unsafe_q[PAIR_DELAY-1] || ps_unsafe), clk_i,
+               rst_ni)
     `TMU_ASSERT(a_ok_valid, pair_ok_o[line] |-> pair_valid_o[line], clk_i, rst_ni)
     `TMU_ASSERT(a_pair_main_stamp,
                 pair_valid_o[line] |-> pair_main_o[line] == STAMP_W'($past(count_q, PAIR_DELAY)),

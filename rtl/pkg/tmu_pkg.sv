@@ -7,109 +7,109 @@ package tmu_pkg;
   // --------------------------------------------------------------------------
   // Geometry
   // --------------------------------------------------------------------------
-  localparam int unsigned NUM_LINES      = 3;
-  localparam int unsigned NUM_TAPS       = 256;
-  localparam int unsigned COUNT_W        = 9;   // ones count 0..256
-  localparam int unsigned BIN_W          = 8;
-  localparam int unsigned CHAN_W         = 4;   // {pin, comparator}
-  localparam int unsigned PIN_W          = 3;
-  localparam int unsigned ORD_W          = 4;
-  localparam int unsigned LINE_IDX_W     = 2;
+  localparam int unsigned NUM_LINES = 3;
+  localparam int unsigned NUM_TAPS = 256;
+  localparam int unsigned COUNT_W = 9;  // ones count 0..256
+  localparam int unsigned BIN_W = 8;
+  localparam int unsigned CHAN_W = 4;  // {pin, comparator}
+  localparam int unsigned PIN_W = 3;
+  localparam int unsigned ORD_W = 4;
+  localparam int unsigned LINE_IDX_W = 2;
 
   // --------------------------------------------------------------------------
   // Time formats
   // --------------------------------------------------------------------------
-  localparam int unsigned FINE_W         = 18;  // table entry, 2^-16 clock units
-  localparam int unsigned FRAC_W         = 16;  // fine units per clock, log2
-  localparam int unsigned TAP_NOM_W      = 18;  // nominal tap, 2^-24 clock units
-  localparam int unsigned STAMP_W        = 24;  // largest coarse counter width
-  localparam int unsigned SPAN_W         = STAMP_W + 1;
-  localparam int unsigned COARSE_OUT_W   = SPAN_W + 1;  // signed corrected count
-  localparam int unsigned INTERVAL_W     = 42;  // signed, fine units
-  localparam int unsigned FS_W           = 48;  // signed, femtoseconds
-  localparam int unsigned PERIOD_FS_W    = 32;
-  localparam int unsigned VALUE_W        = 48;  // statistics operand
-  localparam int unsigned DEV_W          = VALUE_W + 1;
-  localparam int unsigned SUM_W          = DEV_W + 16;
-  localparam int unsigned SQSUM_W        = 112;
-  localparam int unsigned HITS_W         = 24;
+  localparam int unsigned FINE_W = 18;  // table entry, 2^-16 clock units
+  localparam int unsigned FRAC_W = 16;  // fine units per clock, log2
+  localparam int unsigned TAP_NOM_W = 18;  // nominal tap, 2^-24 clock units
+  localparam int unsigned STAMP_W = 24;  // largest coarse counter width
+  localparam int unsigned SPAN_W = STAMP_W + 1;
+  localparam int unsigned COARSE_OUT_W = SPAN_W + 1;  // signed corrected count
+  localparam int unsigned INTERVAL_W = 42;  // signed, fine units
+  localparam int unsigned FS_W = 48;  // signed, femtoseconds
+  localparam int unsigned PERIOD_FS_W = 32;
+  localparam int unsigned VALUE_W = 48;  // statistics operand
+  localparam int unsigned DEV_W = VALUE_W + 1;
+  localparam int unsigned SUM_W = DEV_W + 16;
+  localparam int unsigned SQSUM_W = 112;
+  localparam int unsigned HITS_W = 24;
 
-  localparam logic [PERIOD_FS_W-1:0] PERIOD_FS_RESET   = 32'd2_777_778;
-  localparam logic [TAP_NOM_W-1:0]   TAP_NOMINAL_RESET = 18'd66_437;
+  localparam logic [PERIOD_FS_W-1:0] PERIOD_FS_RESET = 32'd2_777_778;
+  localparam logic [TAP_NOM_W-1:0] TAP_NOMINAL_RESET = 18'd66_437;
 
   // --------------------------------------------------------------------------
   // Job control
   // --------------------------------------------------------------------------
-  localparam int unsigned REPS_W         = 16;
-  localparam int unsigned LEAD_W         = 16;
-  localparam int unsigned TIMEOUT_W      = 32;
-  localparam int unsigned TAG_W          = 8;
-  localparam int unsigned HIST_SHIFT_W   = 6;
-  localparam int unsigned HIST_BINS      = 64;
-  localparam int unsigned HIST_COUNT_W   = 16;
-  localparam int unsigned QUEUE_DEPTH    = 8;
-  localparam int unsigned QUEUE_LEVEL_W  = 4;
-  localparam int unsigned ASM_SLOTS      = 4;
+  localparam int unsigned REPS_W = 16;
+  localparam int unsigned LEAD_W = 16;
+  localparam int unsigned TIMEOUT_W = 32;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned HIST_SHIFT_W = 6;
+  localparam int unsigned HIST_BINS = 64;
+  localparam int unsigned HIST_COUNT_W = 16;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_LEVEL_W = 4;
+  localparam int unsigned ASM_SLOTS = 4;
 
   // --------------------------------------------------------------------------
   // Fixed latencies and windows, in clocks
   // --------------------------------------------------------------------------
-  localparam int unsigned SYNC_STAGES    = 2;
-  localparam int unsigned DEC_LAT        = 3;   // word to ones count
-  localparam int unsigned SETTLE_CYCLES  = SYNC_STAGES + 2;
-  localparam int unsigned GUARD_CYCLES   = SYNC_STAGES + 1;
-  localparam int unsigned TRIG_TO_ARM    = 2;
-  localparam int unsigned PAIR_LAT       = 6;   // main rise to stamp pair
-  localparam int unsigned LOOKUP_LAT     = 2;   // count to fine time
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned DEC_LAT = 3;  // word to ones count
+  localparam int unsigned SETTLE_CYCLES = SYNC_STAGES + 2;
+  localparam int unsigned GUARD_CYCLES = SYNC_STAGES + 1;
+  localparam int unsigned TRIG_TO_ARM = 2;
+  localparam int unsigned PAIR_LAT = 6;  // main rise to stamp pair
+  localparam int unsigned LOOKUP_LAT = 2;  // count to fine time
   localparam int unsigned NONMONO_WINDOW = 8;
 
   // --------------------------------------------------------------------------
   // APB register map (byte addresses)
   // --------------------------------------------------------------------------
-  localparam int unsigned APB_ADDR_W     = 12;
-  localparam int unsigned APB_DATA_W     = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
-  localparam logic [APB_ADDR_W-1:0] REG_ID          = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL        = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CMD         = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS      = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_EN      = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS  = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO    = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_FLAGS   = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CMD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_EN = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_FLAGS = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_MISSED_TRIG = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_PERIOD_FS   = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_PERIOD_FS = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_TAP_NOMINAL = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_CAL_HITS    = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] REG_JOBS_DONE   = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_CTRL    = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_START   = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_STOP    = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_REPS    = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_CAL_HITS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_JOBS_DONE = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_CTRL = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_START = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_STOP = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_REPS = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_TIMEOUT = 12'h050;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE        = 32'h544D_5501;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h544D_5501;
 
   // CMD bits, write one to act
-  localparam int unsigned CMD_PUSH       = 0;
-  localparam int unsigned CMD_ABORT      = 1;
-  localparam int unsigned CMD_FLUSH      = 2;
-  localparam int unsigned CMD_CAL_START  = 3;
-  localparam int unsigned CMD_CAL_STOP   = 4;
-  localparam int unsigned CMD_CAL_SWAP   = 5;
+  localparam int unsigned CMD_PUSH = 0;
+  localparam int unsigned CMD_ABORT = 1;
+  localparam int unsigned CMD_FLUSH = 2;
+  localparam int unsigned CMD_CAL_START = 3;
+  localparam int unsigned CMD_CAL_STOP = 4;
+  localparam int unsigned CMD_CAL_SWAP = 5;
 
   // CTRL bits
-  localparam int unsigned CTRL_CAL_CONT   = 0;
+  localparam int unsigned CTRL_CAL_CONT = 0;
   localparam int unsigned CTRL_CAL_REPORT = 1;
 
   // IRQ bits
-  localparam int unsigned IRQ_JOB_DONE   = 0;
-  localparam int unsigned IRQ_JOB_ERR    = 1;
-  localparam int unsigned IRQ_MEAS_ERR   = 2;
-  localparam int unsigned IRQ_APB_ERR    = 3;
-  localparam int unsigned IRQ_MISSED     = 4;
-  localparam int unsigned IRQ_CAL_DONE   = 5;
-  localparam int unsigned IRQ_W          = 6;
+  localparam int unsigned IRQ_JOB_DONE = 0;
+  localparam int unsigned IRQ_JOB_ERR = 1;
+  localparam int unsigned IRQ_MEAS_ERR = 2;
+  localparam int unsigned IRQ_APB_ERR = 3;
+  localparam int unsigned IRQ_MISSED = 4;
+  localparam int unsigned IRQ_CAL_DONE = 5;
+  localparam int unsigned IRQ_W = 6;
 
   // --------------------------------------------------------------------------
   // Modes
@@ -194,18 +194,18 @@ package tmu_pkg;
   } tmu_edge_t;
 
   typedef struct packed {
-    logic                    end_of_job;
-    tmu_mode_e               mode;
-    logic                    report;
-    logic [HIST_SHIFT_W-1:0] hist_shift;
-    logic [TAG_W-1:0]        tag;
-    logic [REPS_W-1:0]       rep;
-    logic [NUM_LINES-1:0]    edge_valid;
+    logic                      end_of_job;
+    tmu_mode_e                 mode;
+    logic                      report;
+    logic [HIST_SHIFT_W-1:0]   hist_shift;
+    logic [TAG_W-1:0]          tag;
+    logic [REPS_W-1:0]         rep;
+    logic [NUM_LINES-1:0]      edge_valid;
     tmu_edge_t [NUM_LINES-1:0] edges;
-    tmu_meas_flags_t         flags;
-    tmu_err_e                end_code;
-    logic [LINE_IDX_W-1:0]   end_edge;
-    logic [REPS_W-1:0]       retries;
+    tmu_meas_flags_t           flags;
+    tmu_err_e                  end_code;
+    logic [LINE_IDX_W-1:0]     end_edge;
+    logic [REPS_W-1:0]         retries;
   } tmu_meas_t;
 
   // --------------------------------------------------------------------------
@@ -250,11 +250,11 @@ package tmu_pkg;
   } tmu_rec_hdr_t;
 
   localparam int unsigned MEAS_BEATS_INTERVAL = 1;
-  localparam int unsigned MEAS_BEATS_RATIO    = 3;
-  localparam int unsigned SUM_BEATS           = 8;
-  localparam int unsigned HIST_BEATS          = HIST_BINS * HIST_COUNT_W / 64;
-  localparam int unsigned CAL_BEATS           = NUM_TAPS;
-  localparam int unsigned OUT_FIFO_DEPTH      = 32;
+  localparam int unsigned MEAS_BEATS_RATIO = 3;
+  localparam int unsigned SUM_BEATS = 8;
+  localparam int unsigned HIST_BEATS = HIST_BINS * HIST_COUNT_W / 64;
+  localparam int unsigned CAL_BEATS = NUM_TAPS;
+  localparam int unsigned OUT_FIFO_DEPTH = 32;
 
   // --------------------------------------------------------------------------
   // Calibration status

@@ -7,20 +7,20 @@
 module tmu_job_queue
   import tmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Push from the register file
-    input  logic                         push_valid_i,
-    input  tmu_job_t                     push_job_i,
-    output logic                         full_o,
-    output logic     [QUEUE_LEVEL_W-1:0] level_o,
+  // Push from the register file
+  input  logic                         push_valid_i,
+  input  tmu_job_t                     push_job_i,
+  output logic                         full_o,
+  output logic     [QUEUE_LEVEL_W-1:0] level_o,
 
-    // Head to the sequencer
-    output logic     head_valid_o,
-    output tmu_job_t head_job_o,
-    input  logic     pop_i,
-    input  logic     flush_i
+  // Head to the sequencer
+  output logic     head_valid_o,
+  output tmu_job_t head_job_o,
+  input  logic     pop_i,
+  input  logic     flush_i
 );
 
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);

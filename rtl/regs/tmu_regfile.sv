@@ -7,54 +7,54 @@
 module tmu_regfile
   import tmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // APB4 slave
-    input  logic                    psel_i,
-    input  logic                    penable_i,
-    input  logic                    pwrite_i,
-    input  logic [  APB_ADDR_W-1:0] paddr_i,
-    input  logic [  APB_DATA_W-1:0] pwdata_i,
-    input  logic [APB_DATA_W/8-1:0] pstrb_i,
-    // PPROT is not checked by this slave
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [             2:0] pprot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    pready_o,
-    output logic [  APB_DATA_W-1:0] prdata_o,
-    output logic                    pslverr_o,
+  // APB4 slave
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [  APB_ADDR_W-1:0] paddr_i,
+  input  logic [  APB_DATA_W-1:0] pwdata_i,
+  input  logic [APB_DATA_W/8-1:0] pstrb_i,
+  // PPROT is not checked by this slave
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [             2:0] pprot_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                    pready_o,
+  output logic [  APB_DATA_W-1:0] prdata_o,
+  output logic                    pslverr_o,
 
-    // Job queue
-    output logic                         push_valid_o,
-    output tmu_job_t                     push_job_o,
-    input  logic                         queue_full_i,
-    input  logic     [QUEUE_LEVEL_W-1:0] queue_level_i,
+  // Job queue
+  output logic                         push_valid_o,
+  output tmu_job_t                     push_job_o,
+  input  logic                         queue_full_i,
+  input  logic     [QUEUE_LEVEL_W-1:0] queue_level_i,
 
-    // Commands and settings
-    output logic                   abort_o,
-    output logic                   flush_o,
-    output logic                   cal_start_o,
-    output logic                   cal_stop_o,
-    output logic                   cal_swap_o,
-    output logic                   cal_continuous_o,
-    output logic                   cal_report_o,
-    output logic [PERIOD_FS_W-1:0] period_fs_o,
-    output logic [  TAP_NOM_W-1:0] tap_nominal_o,
+  // Commands and settings
+  output logic                   abort_o,
+  output logic                   flush_o,
+  output logic                   cal_start_o,
+  output logic                   cal_stop_o,
+  output logic                   cal_swap_o,
+  output logic                   cal_continuous_o,
+  output logic                   cal_report_o,
+  output logic [PERIOD_FS_W-1:0] period_fs_o,
+  output logic [  TAP_NOM_W-1:0] tap_nominal_o,
 
-    // Status and events
-    input  logic                         seq_busy_i,
-    input  logic                         seq_wait_trig_i,
-    input  logic                         missed_trig_i,
-    input  tmu_cal_status_t              cal_status_i,
-    input  logic            [HITS_W-1:0] cal_hits_i,
-    input  logic                         cal_done_i,
-    input  logic                         err_valid_i,
-    input  tmu_err_info_t                err_info_i,
-    input  logic                         meas_err_i,
-    input  logic                         job_done_i,
-    input  logic                         job_err_i,
-    output logic                         irq_o
+  // Status and events
+  input  logic                         seq_busy_i,
+  input  logic                         seq_wait_trig_i,
+  input  logic                         missed_trig_i,
+  input  tmu_cal_status_t              cal_status_i,
+  input  logic            [HITS_W-1:0] cal_hits_i,
+  input  logic                         cal_done_i,
+  input  logic                         err_valid_i,
+  input  tmu_err_info_t                err_info_i,
+  input  logic                         meas_err_i,
+  input  logic                         job_done_i,
+  input  logic                         job_err_i,
+  output logic                         irq_o
 );
 
   // ==========================================================================
@@ -291,10 +291,10 @@ module tmu_regfile
     desc_invalid |= (job_stop_q.ordinal == '0) && stop_used;
   end
 
-  assign cmd_bits = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
+  assign cmd_bits     = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
   assign push_request = reg_write[IDX_CMD] && cmd_bits[CMD_PUSH];
   assign push_refused = push_request && (queue_full_i || desc_invalid);
-  assign cmd_fire = (reg_write[IDX_CMD] && !push_refused) ? cmd_bits : '0;
+  assign cmd_fire     = (reg_write[IDX_CMD] && !push_refused) ? cmd_bits : '0;
 
   // Command pulses leave one cycle after the access. A push is checked against
   // the queue in the access cycle and written in the next, when a pop can only

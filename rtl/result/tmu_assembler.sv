@@ -7,21 +7,21 @@
 module tmu_assembler
   import tmu_pkg::*;
 #(
-    parameter int unsigned COARSE_W = 24
+  parameter int unsigned COARSE_W = 24
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       meas_valid_i,
-    input  tmu_meas_t                                  meas_i,
-    output logic                                       credit_return_o,
-    input  logic        [PERIOD_FS_W-1:0]              period_fs_i,
-    output logic                                       lookup_valid_o,
-    output logic        [  NUM_LINES-1:0][COUNT_W-1:0] lookup_count_o,
-    input  logic        [  NUM_LINES-1:0][ FINE_W-1:0] lookup_fine_i,
-    output logic                                       lookup_idle_o,
-    output logic                                       result_valid_o,
-    output tmu_result_t                                result_o,
-    input  logic                                       result_ready_i
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       meas_valid_i,
+  input  tmu_meas_t                                  meas_i,
+  output logic                                       credit_return_o,
+  input  logic        [PERIOD_FS_W-1:0]              period_fs_i,
+  output logic                                       lookup_valid_o,
+  output logic        [  NUM_LINES-1:0][COUNT_W-1:0] lookup_count_o,
+  input  logic        [  NUM_LINES-1:0][ FINE_W-1:0] lookup_fine_i,
+  output logic                                       lookup_idle_o,
+  output logic                                       result_valid_o,
+  output tmu_result_t                                result_o,
+  input  logic                                       result_ready_i
 );
 
   // ==========================================================================
@@ -83,19 +83,19 @@ module tmu_assembler
   logic      [$clog2(ASM_SLOTS+1)-1:0] in_level;
 
   tmu_fifo #(
-      .WIDTH($bits(tmu_meas_t)),
-      .DEPTH(ASM_SLOTS)
+    .WIDTH($bits(tmu_meas_t)),
+    .DEPTH(ASM_SLOTS)
   ) u_in_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (meas_valid_i),
-      .in_data_i  (meas_i),
-      .in_ready_o (in_ready),
-      .out_valid_o(head_valid),
-      .out_data_o (head),
-      .out_ready_i(issue),
-      .level_o    (in_level)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (meas_valid_i),
+    .in_data_i  (meas_i),
+    .in_ready_o (in_ready),
+    .out_valid_o(head_valid),
+    .out_data_o (head),
+    .out_ready_i(issue),
+    .level_o    (in_level)
   );
 
   // A token leaves the buffer only when the middle buffer is sure to have room
@@ -163,19 +163,19 @@ module tmu_assembler
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_arbiter
     tmu_arbiter #(
-        .COARSE_W(COARSE_W)
+      .COARSE_W(COARSE_W)
     ) u_arbiter (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .valid_i     (s2_lookup_q && s2_token_q.edge_valid[line]),
-        .span_i      (s2_token_q.edges[line].span),
-        .stamp_main_i(s2_token_q.edges[line].stamp_main),
-        .stamp_ps_i  (s2_token_q.edges[line].stamp_ps),
-        .pair_ok_i   (s2_token_q.edges[line].pair_ok),
-        .fine_i      (lookup_fine_i[line]),
-        .valid_o     (arb_valid[line]),
-        .coarse_o    (arb_coarse[line]),
-        .coarse_err_o(arb_err[line])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s2_lookup_q && s2_token_q.edge_valid[line]),
+      .span_i      (s2_token_q.edges[line].span),
+      .stamp_main_i(s2_token_q.edges[line].stamp_main),
+      .stamp_ps_i  (s2_token_q.edges[line].stamp_ps),
+      .pair_ok_i   (s2_token_q.edges[line].pair_ok),
+      .fine_i      (lookup_fine_i[line]),
+      .valid_o     (arb_valid[line]),
+      .coarse_o    (arb_coarse[line]),
+      .coarse_err_o(arb_err[line])
     );
 
     assign s2_saturated[line] = (s2_token_q.edges[line].span == SPAN_SATURATED);
@@ -289,41 +289,41 @@ module tmu_assembler
   meta_t              mul_meta;
 
   tmu_mul #(
-      .A_W       (INTERVAL_W),
-      .B_W       (PERIOD_FS_W),
-      .A_SIGNED  (1'b1),
-      .B_SIGNED  (1'b0),
-      .ADD_STAGES(2),
-      .SIDE_W    ($bits(meta_t))
+    .A_W       (INTERVAL_W),
+    .B_W       (PERIOD_FS_W),
+    .A_SIGNED  (1'b1),
+    .B_SIGNED  (1'b0),
+    .ADD_STAGES(2),
+    .SIDE_W    ($bits(meta_t))
   ) u_mul_high (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(s4_valid_q),
-      .a_i    (interval_high),
-      .b_i    (period_fs_i),
-      .side_i (mul_meta_in),
-      .valid_o(mul_valid),
-      .p_o    (prod_high),
-      .side_o (mul_meta)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(s4_valid_q),
+    .a_i    (interval_high),
+    .b_i    (period_fs_i),
+    .side_i (mul_meta_in),
+    .valid_o(mul_valid),
+    .p_o    (prod_high),
+    .side_o (mul_meta)
   );
 
   tmu_mul #(
-      .A_W       (INTERVAL_W),
-      .B_W       (PERIOD_FS_W),
-      .A_SIGNED  (1'b1),
-      .B_SIGNED  (1'b0),
-      .ADD_STAGES(2),
-      .SIDE_W    (1)
+    .A_W       (INTERVAL_W),
+    .B_W       (PERIOD_FS_W),
+    .A_SIGNED  (1'b1),
+    .B_SIGNED  (1'b0),
+    .ADD_STAGES(2),
+    .SIDE_W    (1)
   ) u_mul_period (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(s4_valid_q && s4_ratio),
-      .a_i    (interval_period),
-      .b_i    (period_fs_i),
-      .side_i (s4_ratio),
-      .valid_o(mul_period_valid),
-      .p_o    (prod_period),
-      .side_o (mul_period_ratio)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(s4_valid_q && s4_ratio),
+    .a_i    (interval_period),
+    .b_i    (period_fs_i),
+    .side_i (s4_ratio),
+    .valid_o(mul_period_valid),
+    .p_o    (prod_period),
+    .side_o (mul_period_ratio)
   );
 
   // ==========================================================================
@@ -412,38 +412,38 @@ module tmu_assembler
   // ==========================================================================
   // Middle buffer and divider dispatch
   // ==========================================================================
-  logic mid_in_ready;
-  logic [INFLIGHT_W-1:0] mid_level;
-  logic [OUT_LEVEL_W-1:0] out_level;
-  logic mid_valid;
-  mid_t mid_head;
-  logic out_in_ready;
-  logic out_push;
-  tmu_result_t out_data;
-  logic direct;
-  logic div_in_valid;
-  logic div_in_ready;
-  logic div_out_valid;
-  logic [DIV_QUO_W-1:0] div_quot;
-  logic div_overflow;
-  logic div_busy_q;
-  tmu_result_t div_result_q;
-  logic [DIV_NUM_W-1:0] div_num;
+  logic                          mid_in_ready;
+  logic        [ INFLIGHT_W-1:0] mid_level;
+  logic        [OUT_LEVEL_W-1:0] out_level;
+  logic                          mid_valid;
+  mid_t                          mid_head;
+  logic                          out_in_ready;
+  logic                          out_push;
+  tmu_result_t                   out_data;
+  logic                          direct;
+  logic                          div_in_valid;
+  logic                          div_in_ready;
+  logic                          div_out_valid;
+  logic        [  DIV_QUO_W-1:0] div_quot;
+  logic                          div_overflow;
+  logic                          div_busy_q;
+  tmu_result_t                   div_result_q;
+  logic        [  DIV_NUM_W-1:0] div_num;
 
   tmu_fifo #(
-      .WIDTH($bits(mid_t)),
-      .DEPTH(MID_DEPTH)
+    .WIDTH($bits(mid_t)),
+    .DEPTH(MID_DEPTH)
   ) u_mid_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s5_valid_q),
-      .in_data_i  (mid_in),
-      .in_ready_o (mid_in_ready),
-      .out_valid_o(mid_valid),
-      .out_data_o (mid_head),
-      .out_ready_i(mid_pop),
-      .level_o    (mid_level)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (s5_valid_q),
+    .in_data_i  (mid_in),
+    .in_ready_o (mid_in_ready),
+    .out_valid_o(mid_valid),
+    .out_data_o (mid_head),
+    .out_ready_i(mid_pop),
+    .level_o    (mid_level)
   );
 
   // A result that needs no divide still waits while an earlier one is in the
@@ -456,20 +456,20 @@ module tmu_assembler
       : DIV_NUM_W'({mid_head.result.high_fs, FRAC_W'(0)});
 
   tmu_div #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(DIV_DEN_W),
-      .QUO_W(DIV_QUO_W)
+    .NUM_W(DIV_NUM_W),
+    .DEN_W(DIV_DEN_W),
+    .QUO_W(DIV_QUO_W)
   ) u_div (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (div_in_valid),
-      .in_ready_o (div_in_ready),
-      .num_i      (div_num),
-      .den_i      (mid_head.result.period_fs),
-      .out_valid_o(div_out_valid),
-      .out_ready_i(out_in_ready),
-      .quot_o     (div_quot),
-      .overflow_o (div_overflow)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (div_in_valid),
+    .in_ready_o (div_in_ready),
+    .num_i      (div_num),
+    .den_i      (mid_head.result.period_fs),
+    .out_valid_o(div_out_valid),
+    .out_ready_i(out_in_ready),
+    .quot_o     (div_quot),
+    .overflow_o (div_overflow)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -504,19 +504,19 @@ module tmu_assembler
   // Output buffer
   // ==========================================================================
   tmu_fifo #(
-      .WIDTH($bits(tmu_result_t)),
-      .DEPTH(OUT_DEPTH)
+    .WIDTH($bits(tmu_result_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_data_i  (out_data),
-      .in_ready_o (out_in_ready),
-      .out_valid_o(result_valid_o),
-      .out_data_o (result_o),
-      .out_ready_i(result_ready_i),
-      .level_o    (out_level)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (out_push),
+    .in_data_i  (out_data),
+    .in_ready_o (out_in_ready),
+    .out_valid_o(result_valid_o),
+    .out_data_o (result_o),
+    .out_ready_i(result_ready_i),
+    .level_o    (out_level)
   );
 
   // ==========================================================================
@@ -543,14 +543,34 @@ module tmu_assembler
   `TMU_COVER(c_bad_ratio, s5_valid_q && s5_ratio && s5_bad_ratio, clk_i, rst_ni)
   `TMU_COVER(c_credit_stall, head_valid && !issue, clk_i, rst_ni)
 
-  `TMU_COVER(c_negative_interval, s4_valid_q && !s4_meta_q.end_of_job && !s4_ratio && interval_high[INTERVAL_W-1], clk_i, rst_ni)
-  `TMU_COVER(c_late_capture, s3_lookup_q && |(s3_used_q & {(|s3_fine_q[2][FINE_W-1:FRAC_W]), (|s3_fine_q[1][FINE_W-1:FRAC_W]), (|s3_fine_q[0][FINE_W-1:FRAC_W])}), clk_i, rst_ni)
+  `TMU_COVER(c_negative_interval,
+             s4_valid_q && !s4_meta_q.end_of_job && !s4_ratio && interval_high[INTERVAL_W-1],
+             clk_i, rst_ni)
+  `TMU_COVER(
+      c_late_capture,
+      s3_lookup_q && |(s3_used_q &{(|s3_fine_q[2][FINE_W-1:FRAC_W]), (|s3_fine_q[1][FINE_W-1:FRAC_W]), (|s3_fine_q[0][FINE_W-1:FRAC_W])}),
+      clk_i, rst_ni)
   `TMU_COVER(c_range_count, s4_valid_q && !s4_meta_q.end_of_job && s4_count_range, clk_i, rst_ni)
   `TMU_COVER(c_range_span, s2_lookup_q && |(s2_used & s2_saturated), clk_i, rst_ni)
-  `TMU_COVER(c_min_high_width, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_WIDTH) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
-  `TMU_COVER(c_min_high_duty, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
-  `TMU_COVER(c_min_high_freq, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && (interval_high < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
-  `TMU_COVER(c_min_low_duty, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
-  `TMU_COVER(c_min_low_freq, s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)), clk_i, rst_ni)
+  `TMU_COVER(
+      c_min_high_width,
+      s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_WIDTH) && (interval_high < INTERVAL_W'(7 << FRAC_W)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_min_high_duty,
+      s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && (interval_high < INTERVAL_W'(7 << FRAC_W)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_min_high_freq,
+      s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && (interval_high < INTERVAL_W'(7 << FRAC_W)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_min_low_duty,
+      s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_DUTY) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_min_low_freq,
+      s4_valid_q && !s4_meta_q.end_of_job && (s4_meta_q.mode == MODE_FREQ) && ((interval_period - interval_high) < INTERVAL_W'(7 << FRAC_W)),
+      clk_i, rst_ni)
 
 endmodule

@@ -5,20 +5,20 @@
 `include "tmu_assert.svh"
 
 module tmu_div #(
-    parameter int unsigned NUM_W = 66,
-    parameter int unsigned DEN_W = 48,
-    parameter int unsigned QUO_W = 48
+  parameter int unsigned NUM_W = 66,
+  parameter int unsigned DEN_W = 48,
+  parameter int unsigned QUO_W = 48
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             in_valid_i,
-    output logic             in_ready_o,
-    input  logic [NUM_W-1:0] num_i,
-    input  logic [DEN_W-1:0] den_i,
-    output logic             out_valid_o,
-    input  logic             out_ready_i,
-    output logic [QUO_W-1:0] quot_o,
-    output logic             overflow_o
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             in_valid_i,
+  output logic             in_ready_o,
+  input  logic [NUM_W-1:0] num_i,
+  input  logic [DEN_W-1:0] den_i,
+  output logic             out_valid_o,
+  input  logic             out_ready_i,
+  output logic [QUO_W-1:0] quot_o,
+  output logic             overflow_o
 );
 
   // ==========================================================================

@@ -5,24 +5,24 @@
 `include "tmu_assert.svh"
 
 module tmu_mul #(
-    parameter  int unsigned A_W        = 42,
-    parameter  int unsigned B_W        = 32,
-    parameter  bit          A_SIGNED   = 1'b1,
-    parameter  bit          B_SIGNED   = 1'b0,
-    parameter  int unsigned ADD_STAGES = 2,
-    parameter  int unsigned SIDE_W     = 1,
-    localparam int unsigned P_W        = A_W + B_W,
-    localparam int unsigned LATENCY    = 3 + ADD_STAGES
+  parameter  int unsigned A_W        = 42,
+  parameter  int unsigned B_W        = 32,
+  parameter  bit          A_SIGNED   = 1'b1,
+  parameter  bit          B_SIGNED   = 1'b0,
+  parameter  int unsigned ADD_STAGES = 2,
+  parameter  int unsigned SIDE_W     = 1,
+  localparam int unsigned P_W        = A_W + B_W,
+  localparam int unsigned LATENCY    = 3 + ADD_STAGES
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              valid_i,
-    input  logic [   A_W-1:0] a_i,
-    input  logic [   B_W-1:0] b_i,
-    input  logic [SIDE_W-1:0] side_i,
-    output logic              valid_o,
-    output logic [   P_W-1:0] p_o,
-    output logic [SIDE_W-1:0] side_o
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              valid_i,
+  input  logic [   A_W-1:0] a_i,
+  input  logic [   B_W-1:0] b_i,
+  input  logic [SIDE_W-1:0] side_i,
+  output logic              valid_o,
+  output logic [   P_W-1:0] p_o,
+  output logic [SIDE_W-1:0] side_o
 );
 
   // ==========================================================================
@@ -104,7 +104,7 @@ module tmu_mul #(
   // ==========================================================================
   // Stage 3: carry-save reduction to two rows
   // ==========================================================================
-  logic [P_W-1:0] pp_rows[NUM_PP];
+  logic [P_W-1:0] pp_rows   [NUM_PP];
   logic [P_W-1:0] final_rows[NUM_PP];
 
   for (genvar i = 0; i < A_DIGITS; i++) begin : g_row_a

@@ -64,93 +64,93 @@ module tmu_stats
   // ==========================================================================
 
   // input and bank ownership
-  logic                      run_q;
-  logic     [    BANK_W-1:0] acc_bank_q;
-  logic     [ NUM_BANKS-1:0] draining_q;
-  logic     [ NUM_BANKS-1:0] bank_clear;
-  logic                      accept;
-  logic                      in_end;
-  logic                      in_flagged;
-  logic                      in_end_err;
-  tmu_err_e                  in_code;
-  logic     [LINE_IDX_W-1:0] in_edge;
+  logic                                                   run_q;
+  logic            [        BANK_W-1:0]                   acc_bank_q;
+  logic            [     NUM_BANKS-1:0]                   draining_q;
+  logic            [     NUM_BANKS-1:0]                   bank_clear;
+  logic                                                   accept;
+  logic                                                   in_end;
+  logic                                                   in_flagged;
+  logic                                                   in_end_err;
+  tmu_err_e                                               in_code;
+  logic            [    LINE_IDX_W-1:0]                   in_edge;
 
   // record packer
-  logic              entry_valid;
-  logic              entry_ready;
-  logic [BANK_W-1:0] read_bank;
-  logic              release_valid;
-  logic [BANK_W-1:0] release_bank;
+  logic                                                   entry_valid;
+  logic                                                   entry_ready;
+  logic            [        BANK_W-1:0]                   read_bank;
+  logic                                                   release_valid;
+  logic            [        BANK_W-1:0]                   release_bank;
 
   // stage A: registered result
-  logic                               a_valid_q;
-  logic                               a_end_q;
-  logic            [      BANK_W-1:0] a_bank_q;
-  tmu_meas_flags_t                    a_flags_q;
-  logic            [     VALUE_W-1:0] a_value_q;
-  logic            [HIST_SHIFT_W-1:0] a_shift_q;
-  logic                               a_meas;
-  logic                               a_good;
-  logic                               a_excluded;
-  logic                               a_coded;
-  logic                               a_first;
-  logic            [     VALUE_W-1:0] a_origin;
-  logic            [       DEV_W-1:0] a_dev_raw;
-  logic            [       DEV_W-1:0] a_dev;
-  logic                               a_below_min;
-  logic                               a_above_max;
+  logic                                                   a_valid_q;
+  logic                                                   a_end_q;
+  logic            [        BANK_W-1:0]                   a_bank_q;
+  tmu_meas_flags_t                                        a_flags_q;
+  logic            [       VALUE_W-1:0]                   a_value_q;
+  logic            [  HIST_SHIFT_W-1:0]                   a_shift_q;
+  logic                                                   a_meas;
+  logic                                                   a_good;
+  logic                                                   a_excluded;
+  logic                                                   a_coded;
+  logic                                                   a_first;
+  logic            [       VALUE_W-1:0]                   a_origin;
+  logic            [         DEV_W-1:0]                   a_dev_raw;
+  logic            [         DEV_W-1:0]                   a_dev;
+  logic                                                   a_below_min;
+  logic                                                   a_above_max;
 
   // stage B: deviation
-  logic                      b_good_q;
-  logic                      b_end_q;
-  logic [        BANK_W-1:0] b_bank_q;
-  logic [         DEV_W-1:0] b_dev_q;
-  logic [  HIST_SHIFT_W-1:0] b_shift_q;
-  logic [         DEV_W-1:0] b_mag;
-  logic [         DEV_W-1:0] b_scaled;
-  logic [DEV_W-HIST_IDX_W:0] b_upper;
-  logic [    HIST_IDX_W-1:0] b_bin;
+  logic                                                   b_good_q;
+  logic                                                   b_end_q;
+  logic            [        BANK_W-1:0]                   b_bank_q;
+  logic            [         DEV_W-1:0]                   b_dev_q;
+  logic            [  HIST_SHIFT_W-1:0]                   b_shift_q;
+  logic            [         DEV_W-1:0]                   b_mag;
+  logic            [         DEV_W-1:0]                   b_scaled;
+  logic            [DEV_W-HIST_IDX_W:0]                   b_upper;
+  logic            [    HIST_IDX_W-1:0]                   b_bin;
 
   // stage C: histogram and square
-  logic                  c_good_q;
-  logic                  c_end_q;
-  logic [    BANK_W-1:0] c_bank_q;
-  logic [HIST_IDX_W-1:0] c_bin_q;
-  logic [     MAG_W-1:0] c_mag_q;
+  logic                                                   c_good_q;
+  logic                                                   c_end_q;
+  logic            [        BANK_W-1:0]                   c_bank_q;
+  logic            [    HIST_IDX_W-1:0]                   c_bin_q;
+  logic            [         MAG_W-1:0]                   c_mag_q;
 
   // tail: square sum and bank closing
-  logic [SQUARE_LAT-1:0]             tail_good_q;
-  logic [SQUARE_LAT-1:0]             tail_end_q;
-  logic [SQUARE_LAT-1:0][BANK_W-1:0] tail_bank_q;
-  logic                              t_good;
-  logic                              t_end;
-  logic [    BANK_W-1:0]             t_bank;
-  logic                              square_valid;
-  logic [  SQUARE_W-1:0]             square;
-  logic [    BANK_W-1:0]             square_bank;
+  logic            [    SQUARE_LAT-1:0]                   tail_good_q;
+  logic            [    SQUARE_LAT-1:0]                   tail_end_q;
+  logic            [    SQUARE_LAT-1:0][      BANK_W-1:0] tail_bank_q;
+  logic                                                   t_good;
+  logic                                                   t_end;
+  logic            [        BANK_W-1:0]                   t_bank;
+  logic                                                   square_valid;
+  logic            [      SQUARE_W-1:0]                   square;
+  logic            [        BANK_W-1:0]                   square_bank;
 
   // bank contents
-  logic            [STAT_COUNT_W-1:0]                   valid_count_q  [NUM_BANKS];
-  logic            [STAT_COUNT_W-1:0]                   error_count_q  [NUM_BANKS];
-  logic            [STAT_COUNT_W-1:0]                   code_count_q   [NUM_BANKS];
-  tmu_meas_flags_t                                      flags_q        [NUM_BANKS];
-  logic            [     VALUE_W-1:0]                   x0_q           [NUM_BANKS];
-  logic            [     VALUE_W-1:0]                   min_q          [NUM_BANKS];
-  logic            [     VALUE_W-1:0]                   max_q          [NUM_BANKS];
-  logic            [   HIST_BINS-1:0][HIST_COUNT_W-1:0] hist_q         [NUM_BANKS];
-  logic            [       SUM_W-1:0]                   sum_dev        [NUM_BANKS];
-  logic            [     SQSUM_W-1:0]                   sum_square     [NUM_BANKS];
-  logic            [   NUM_BANKS-1:0]                   sum_settled;
-  logic            [   NUM_BANKS-1:0]                   square_settled;
-  logic            [   NUM_BANKS-1:0]                   closed_q;
-  logic            [   NUM_BANKS-1:0]                   drain_ready;
+  logic            [  STAT_COUNT_W-1:0]                   valid_count_q  [NUM_BANKS];
+  logic            [  STAT_COUNT_W-1:0]                   error_count_q  [NUM_BANKS];
+  logic            [  STAT_COUNT_W-1:0]                   code_count_q   [NUM_BANKS];
+  tmu_meas_flags_t                                        flags_q        [NUM_BANKS];
+  logic            [       VALUE_W-1:0]                   x0_q           [NUM_BANKS];
+  logic            [       VALUE_W-1:0]                   min_q          [NUM_BANKS];
+  logic            [       VALUE_W-1:0]                   max_q          [NUM_BANKS];
+  logic            [     HIST_BINS-1:0][HIST_COUNT_W-1:0] hist_q         [NUM_BANKS];
+  logic            [         SUM_W-1:0]                   sum_dev        [NUM_BANKS];
+  logic            [       SQSUM_W-1:0]                   sum_square     [NUM_BANKS];
+  logic            [     NUM_BANKS-1:0]                   sum_settled;
+  logic            [     NUM_BANKS-1:0]                   square_settled;
+  logic            [     NUM_BANKS-1:0]                   closed_q;
+  logic            [     NUM_BANKS-1:0]                   drain_ready;
 
   // events
-  logic          err_valid_q;
-  tmu_err_info_t err_info_q;
-  logic          meas_err_q;
-  logic          job_done_q;
-  logic          job_err_q;
+  logic                                                   err_valid_q;
+  tmu_err_info_t                                          err_info_q;
+  logic                                                   meas_err_q;
+  logic                                                   job_done_q;
+  logic                                                   job_err_q;
 
   // ==========================================================================
   // Input and bank ownership
@@ -160,11 +160,11 @@ module tmu_stats
   assign result_ready_o = run_q && entry_ready && !draining_q[acc_bank_q];
   assign accept         = result_valid_i && result_ready_o;
 
-  assign in_end     = result_i.end_of_job;
-  assign in_flagged = !in_end && (result_i.flags != '0);
-  assign in_end_err = in_end && (result_i.end_code != ERR_NONE);
-  assign in_code    = in_end ? result_i.end_code : flag_code(result_i.flags);
-  assign in_edge    = in_end ? result_i.end_edge : '0;
+  assign in_end         = result_i.end_of_job;
+  assign in_flagged     = !in_end && (result_i.flags != '0);
+  assign in_end_err     = in_end && (result_i.end_code != ERR_NONE);
+  assign in_code        = in_end ? result_i.end_code : flag_code(result_i.flags);
+  assign in_edge        = in_end ? result_i.end_edge : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,17 +243,17 @@ module tmu_stats
     end
   end
 
-  assign a_meas     = a_valid_q && !a_end_q;
-  assign a_excluded = a_meas && (a_flags_q.range || a_flags_q.guard || a_flags_q.coarse);
-  assign a_good     = a_meas && !a_excluded;
-  assign a_coded    = a_meas && a_flags_q.code;
-  assign a_first    = (valid_count_q[a_bank_q] == '0);
-  assign a_origin   = x0_q[a_bank_q];
+  assign a_meas      = a_valid_q && !a_end_q;
+  assign a_excluded  = a_meas && (a_flags_q.range || a_flags_q.guard || a_flags_q.coarse);
+  assign a_good      = a_meas && !a_excluded;
+  assign a_coded     = a_meas && a_flags_q.code;
+  assign a_first     = (valid_count_q[a_bank_q] == '0);
+  assign a_origin    = x0_q[a_bank_q];
 
   // The subtraction starts from the stored origin and the first result is
   // forced to zero after it, to keep the zero test off the adder path.
-  assign a_dev_raw = {a_value_q[VALUE_W-1], a_value_q} - {a_origin[VALUE_W-1], a_origin};
-  assign a_dev     = a_first ? '0 : a_dev_raw;
+  assign a_dev_raw   = {a_value_q[VALUE_W-1], a_value_q} - {a_origin[VALUE_W-1], a_origin};
+  assign a_dev       = a_first ? '0 : a_dev_raw;
 
   assign a_below_min = $signed(a_value_q) < $signed(min_q[a_bank_q]);
   assign a_above_max = $signed(a_value_q) > $signed(max_q[a_bank_q]);
@@ -332,7 +332,7 @@ module tmu_stats
   // Bin index is the scaled deviation plus the centre, clamped at both ends.
   // The scaled value is in range when every bit above the six-bit field
   // matches its sign.
-  assign b_upper = b_scaled[DEV_W-1:HIST_IDX_W-1];
+  assign b_upper  = b_scaled[DEV_W-1:HIST_IDX_W-1];
 
   always_comb begin
     if ((b_upper == '0) || (b_upper == '1)) begin

@@ -5,8 +5,8 @@
 `include "tmu_assert.svh"
 
 module tmu_stats_acc #(
-  parameter int unsigned WIDTH = 112,
-  parameter int unsigned SEG_W = 28,
+  parameter  int unsigned WIDTH    = 112,
+  parameter  int unsigned SEG_W    = 28,
   localparam int unsigned NUM_SEGS = (WIDTH + SEG_W - 1) / SEG_W
 ) (
   input  logic             clk_i,

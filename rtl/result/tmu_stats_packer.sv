@@ -97,26 +97,26 @@ module tmu_stats_packer
   // ==========================================================================
 
   // record queue
-  rec_desc_t in_desc;
-  logic      rq_out_valid;
-  rec_desc_t head;
-  logic      rq_pop;
+  rec_desc_t                                          in_desc;
+  logic                                               rq_out_valid;
+  rec_desc_t                                          head;
+  logic                                               rq_pop;
 
   // serializer and output register
-  logic [BEAT_IDX_W-1:0] beat_q;
-  logic [BEAT_IDX_W-1:0] head_last_beat;
-  logic                  ser_valid;
-  logic                  ser_last;
-  logic                  ser_record_end;
-  logic [    BEAT_W-1:0] ser_data;
-  logic                  load;
-  logic                  out_valid_q;
-  logic [    BEAT_W-1:0] out_data_q;
-  logic                  out_last_q;
-  logic                  out_release_q;
-  logic [    BANK_W-1:0] out_bank_q;
-  logic                  release_q;
-  logic [    BANK_W-1:0] release_bank_q;
+  logic         [   BEAT_IDX_W-1:0]                   beat_q;
+  logic         [   BEAT_IDX_W-1:0]                   head_last_beat;
+  logic                                               ser_valid;
+  logic                                               ser_last;
+  logic                                               ser_record_end;
+  logic         [       BEAT_W-1:0]                   ser_data;
+  logic                                               load;
+  logic                                               out_valid_q;
+  logic         [       BEAT_W-1:0]                   out_data_q;
+  logic                                               out_last_q;
+  logic                                               out_release_q;
+  logic         [       BANK_W-1:0]                   out_bank_q;
+  logic                                               release_q;
+  logic         [       BANK_W-1:0]                   release_bank_q;
 
   // beat contents
   tmu_rec_hdr_t                                       meas_header;
@@ -181,7 +181,7 @@ module tmu_stats_packer
   end
 
   assign ser_valid = rq_out_valid && ((head.kind == DESC_MEAS) || bank_ready_i);
-  assign ser_last  = (beat_q == head_last_beat);
+  assign ser_last = (beat_q == head_last_beat);
 
   // The summary and the histogram are separate records within one drain
   assign ser_record_end = ser_last || ((head.kind == DESC_DRAIN)
@@ -201,33 +201,33 @@ module tmu_stats_packer
   // Beat contents
   // ==========================================================================
   always_comb begin
-    meas_header       = '0;
+    meas_header = '0;
     meas_header.rtype = REC_MEAS;
-    meas_header.mode  = {1'b0, head.mode};
-    meas_header.tag   = head.tag;
-    meas_header.rep   = head.rep;
+    meas_header.mode = {1'b0, head.mode};
+    meas_header.tag = head.tag;
+    meas_header.rep = head.rep;
     meas_header.beats = head.ratio ? HDR_BEATS_W'(MEAS_BEATS_RATIO)
                                    : HDR_BEATS_W'(MEAS_BEATS_INTERVAL);
-    meas_header.code  = head.code;
+    meas_header.code = head.code;
     meas_header.flags = head.flags;
 
-    sum_header          = '0;
-    sum_header.rtype    = REC_SUM;
-    sum_header.mode     = {1'b0, head.mode};
-    sum_header.tag      = head.tag;
-    sum_header.rep      = head.rep;
-    sum_header.beats    = HDR_BEATS_W'(SUM_BEATS);
-    sum_header.code     = head.code;
+    sum_header = '0;
+    sum_header.rtype = REC_SUM;
+    sum_header.mode = {1'b0, head.mode};
+    sum_header.tag = head.tag;
+    sum_header.rep = head.rep;
+    sum_header.beats = HDR_BEATS_W'(SUM_BEATS);
+    sum_header.code = head.code;
     sum_header.edge_idx = head.edge_idx;
-    sum_header.flags    = flags_i;
+    sum_header.flags = flags_i;
 
-    hist_header          = '0;
-    hist_header.rtype    = REC_HIST;
-    hist_header.mode     = {1'b0, head.mode};
-    hist_header.tag      = head.tag;
-    hist_header.rep      = valid_count_i;
-    hist_header.beats    = HDR_BEATS_W'(HIST_BEATS);
-    hist_header.code     = head.code;
+    hist_header = '0;
+    hist_header.rtype = REC_HIST;
+    hist_header.mode = {1'b0, head.mode};
+    hist_header.tag = head.tag;
+    hist_header.rep = valid_count_i;
+    hist_header.beats = HDR_BEATS_W'(HIST_BEATS);
+    hist_header.code = head.code;
     hist_header.edge_idx = head.edge_idx;
   end
 

@@ -114,7 +114,7 @@ module tmu_stream_out
   // asserted and not only from the next clock edge.
   assign tvalid_o = fifo_out_valid && rst_ni;
   assign tdata_o  = fifo_out[BEAT_W-1:0];
-  assign tlast_o = tvalid_o && fifo_out[BEAT_W];
+  assign tlast_o  = tvalid_o && fifo_out[BEAT_W];
 
   // ==========================================================================
   // Assertions

@@ -175,16 +175,16 @@ module tmu_edge_slots
       cnt_slot_d[line][0]  = cur_slot_i;
       for (int stage = 1; stage < CNT_STAGES; stage++) begin
         cnt_valid_d[line][stage] = cnt_valid_q[line][stage-1] &&
-          !dropped(line, cnt_slot_q[line][stage-1]);
+            !dropped(line, cnt_slot_q[line][stage-1]);
         cnt_slot_d[line][stage] = cnt_slot_q[line][stage-1];
       end
       cnt_out[line] = cnt_valid_q[line][CNT_STAGES-1] &&
-        !dropped(line, cnt_slot_q[line][CNT_STAGES-1]);
+          !dropped(line, cnt_slot_q[line][CNT_STAGES-1]);
 
       // Stage i holds the rise of i+1 cycles ago
       for (int stage = 1; stage < PAIR_LAT; stage++) begin
         pair_pipe_valid_d[line][stage] = pair_pipe_valid_q[line][stage-1] &&
-          !dropped(line, pair_pipe_slot_q[line][stage-1]);
+            !dropped(line, pair_pipe_slot_q[line][stage-1]);
         pair_pipe_slot_d[line][stage] = pair_pipe_slot_q[line][stage-1];
       end
       if (match_now[line]) begin
@@ -192,7 +192,7 @@ module tmu_edge_slots
         pair_pipe_slot_d[line][PAIR_IDX_W'(match_late[line])]  = match_slot[line];
       end
       pair_out[line] = pair_pipe_valid_q[line][PAIR_LAT-1] &&
-        !dropped(line, pair_pipe_slot_q[line][PAIR_LAT-1]);
+          !dropped(line, pair_pipe_slot_q[line][PAIR_LAT-1]);
     end
   end
 

@@ -187,8 +187,8 @@ module tmu_line_ctrl
     end
   end
 
-  assign clear_o = clear_q;
-  assign open_o  = (state_q == LINE_OPEN);
+  assign clear_o       = clear_q;
+  assign open_o        = (state_q == LINE_OPEN);
 
   // Release window still open in the next cycle. A window that opens with a
   // release in this cycle is left out, because the sequencer completes a
@@ -224,7 +224,8 @@ module tmu_line_ctrl
   `TMU_ASSERT(a_window_open, window_open_o && !kill_i |=> (window_q != '0), clk_i, rst_ni)
   `TMU_ASSERT_INIT(a_settle_cycles, SETTLE_CYCLES >= 2)
 
-  `TMU_COVER(c_guard_settle, settling && rise_counted && !(arm_i ? same_source_i : allow_q), clk_i, rst_ni)
+  `TMU_COVER(c_guard_settle, settling && rise_counted && !(arm_i ? same_source_i : allow_q), clk_i,
+             rst_ni)
   `TMU_COVER(c_guard_window, guard_window_o, clk_i, rst_ni)
 
 endmodule

@@ -7,30 +7,30 @@
 module tmu_tg_cal
   import tmu_tg_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  tg_state_e                                state_i,
-  input  logic [CYCLE_W-1:0]                       now_i,
-  input  logic                                     cal_start_i,
-  input  logic                                     abort_i,
-  input  tg_cal_cfg_t                              cal_cfg_i,
-  input  tg_issue_t                                issue_i,
+  input logic                      clk_i,
+  input logic                      rst_ni,
+  input tg_state_e                 state_i,
+  input logic        [CYCLE_W-1:0] now_i,
+  input logic                      cal_start_i,
+  input logic                      abort_i,
+  input tg_cal_cfg_t               cal_cfg_i,
+  input tg_issue_t                 issue_i,
 
   // Vector source and pin controls
-  output tg_cal_vector_t                           cal_vector_o,
-  output tg_cal_ctrl_t                             cal_ctrl_o,
-  output logic [TG_PINS-1:0][OFFSET_W-1:0]         cal_time_o,
-  output logic [TG_PINS-1:0]                       cal_active_o,
+  output tg_cal_vector_t                             cal_vector_o,
+  output tg_cal_ctrl_t                               cal_ctrl_o,
+  output logic           [TG_PINS-1:0][OFFSET_W-1:0] cal_time_o,
+  output logic           [TG_PINS-1:0]               cal_active_o,
 
   // Samples and results
-  input  tg_sample_t [TG_PINS-1:0]                 sample_i,
-  output tg_deskew_wr_t [TG_PINS-1:0]              deskew_wr_o,
-  output cal_status_e [TG_PINS-1:0][TG_CHANS-1:0]  cal_status_o,
-  output tg_error_t [TG_PINS-1:0]                  cal_err_o,
+  input  tg_sample_t    [TG_PINS-1:0]               sample_i,
+  output tg_deskew_wr_t [TG_PINS-1:0]               deskew_wr_o,
+  output cal_status_e   [TG_PINS-1:0][TG_CHANS-1:0] cal_status_o,
+  output tg_error_t     [TG_PINS-1:0]               cal_err_o,
 
   // Reference channel and fixture
-  output tg_event_t                                ref_event_o,
-  output fixture_e                                 fixture_o
+  output tg_event_t ref_event_o,
+  output fixture_e  fixture_o
 );
 
   // ==========================================================================
@@ -142,17 +142,17 @@ module tmu_tg_cal
       nom_compare_q  <= '0;
       ref_enable_q   <= 1'b0;
     end else if (cal_start_i) begin
-      period_q <= cal_cfg_i.period;
-      decide_at_q <= cal_cfg_i.period - CAL_PERIOD_W'(DECIDE_LEAD);
-      switch_at_q <= cal_cfg_i.period - 1'b1;
+      period_q       <= cal_cfg_i.period;
+      decide_at_q    <= cal_cfg_i.period - CAL_PERIOD_W'(DECIDE_LEAD);
+      switch_at_q    <= cal_cfg_i.period - 1'b1;
       sample_count_q <= start_samples;
-      half_count_q <= start_samples >> 1;
-      last_index_q <= start_samples + CAL_COUNT_W'(CAL_GAP - 1);
+      half_count_q   <= start_samples >> 1;
+      last_index_q   <= start_samples + CAL_COUNT_W'(CAL_GAP - 1);
       compare_base_q <= cal_cfg_i.nom_compare - BASE_SHIFT;
-      drive_base_q <= cal_cfg_i.nom_drive - BASE_SHIFT;
-      nom_drive_q <= cal_cfg_i.nom_drive;
-      nom_compare_q <= cal_cfg_i.nom_compare;
-      ref_enable_q <= cal_cfg_i.ref_enable;
+      drive_base_q   <= cal_cfg_i.nom_drive - BASE_SHIFT;
+      nom_drive_q    <= cal_cfg_i.nom_drive;
+      nom_compare_q  <= cal_cfg_i.nom_compare;
+      ref_enable_q   <= cal_cfg_i.ref_enable;
     end
   end
 
@@ -332,7 +332,7 @@ module tmu_tg_cal
 
     // Decision
     always_comb begin
-      seen = (decide_phase_q == PH_E3) ? (count_q <= half_count_q) : (count_q >= half_count_q);
+      seen    = (decide_phase_q == PH_E3) ? (count_q <= half_count_q) : (count_q >= half_count_q);
       hi_next = seen ? mid_q : hi_q;
       lo_next = seen ? lo_q : mid_q;
 
@@ -479,42 +479,48 @@ module tmu_tg_cal
 `endif
 
     // Outcome of each phase
-    `TMU_COVER(c_c0_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_C0), clk_i, rst_ni)
-    `TMU_COVER(c_c0_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_C0), clk_i, rst_ni)
-    `TMU_COVER(c_c0_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_C0), clk_i, rst_ni)
-    `TMU_COVER(c_c1_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_C1), clk_i, rst_ni)
-    `TMU_COVER(c_c1_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_C1), clk_i, rst_ni)
-    `TMU_COVER(c_c1_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_C1), clk_i, rst_ni)
-    `TMU_COVER(c_e0_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_E0), clk_i, rst_ni)
-    `TMU_COVER(c_e0_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_E0), clk_i, rst_ni)
-    `TMU_COVER(c_e0_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_E0), clk_i, rst_ni)
-    `TMU_COVER(c_e1_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_E1), clk_i, rst_ni)
-    `TMU_COVER(c_e1_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_E1), clk_i, rst_ni)
-    `TMU_COVER(c_e1_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_E1), clk_i, rst_ni)
-    `TMU_COVER(c_e2_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_E2), clk_i, rst_ni)
-    `TMU_COVER(c_e2_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_E2), clk_i, rst_ni)
-    `TMU_COVER(c_e2_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_E2), clk_i, rst_ni)
-    `TMU_COVER(c_e3_written, outcome_valid && (outcome == CAL_WRITTEN)
-               && (decide_phase_q == PH_E3), clk_i, rst_ni)
-    `TMU_COVER(c_e3_not_found, outcome_valid && (outcome == CAL_NOT_FOUND)
-               && (decide_phase_q == PH_E3), clk_i, rst_ni)
-    `TMU_COVER(c_e3_range, outcome_valid && (outcome == CAL_RANGE)
-               && (decide_phase_q == PH_E3), clk_i, rst_ni)
+    `TMU_COVER(c_c0_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_C0),
+               clk_i, rst_ni)
+    `TMU_COVER(c_c0_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_C0), clk_i,
+               rst_ni)
+    `TMU_COVER(c_c0_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_C0),
+               clk_i, rst_ni)
+    `TMU_COVER(c_c1_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_C1),
+               clk_i, rst_ni)
+    `TMU_COVER(c_c1_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_C1), clk_i,
+               rst_ni)
+    `TMU_COVER(c_c1_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_C1),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e0_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_E0),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e0_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_E0), clk_i,
+               rst_ni)
+    `TMU_COVER(c_e0_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_E0),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e1_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_E1),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e1_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_E1), clk_i,
+               rst_ni)
+    `TMU_COVER(c_e1_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_E1),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e2_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_E2),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e2_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_E2), clk_i,
+               rst_ni)
+    `TMU_COVER(c_e2_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_E2),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e3_written, outcome_valid && (outcome == CAL_WRITTEN) && (decide_phase_q == PH_E3),
+               clk_i, rst_ni)
+    `TMU_COVER(c_e3_not_found,
+               outcome_valid && (outcome == CAL_NOT_FOUND) && (decide_phase_q == PH_E3), clk_i,
+               rst_ni)
+    `TMU_COVER(c_e3_range, outcome_valid && (outcome == CAL_RANGE) && (decide_phase_q == PH_E3),
+               clk_i, rst_ni)
     `TMU_COVER(c_not_found_early, outcome_valid && (decide_step_q == STEP_FIRST), clk_i, rst_ni)
     `TMU_COVER(c_not_found_late, outcome_valid && (decide_step_q == STEP_LAST) && !found, clk_i,
                rst_ni)
@@ -548,11 +554,11 @@ module tmu_tg_cal
   logic                  ref_tag;
   logic                  ref_empty;
 
-  assign ref_take = cal_issue && ref_enable_q && is_compare_phase(phase_q) && !abort_i;
-  assign ref_flush = abort_i || cal_start_i;
-  assign issue_t0 = {issue_i.t0_cycle, issue_i.t0_frac};
+  assign ref_take        = cal_issue && ref_enable_q && is_compare_phase(phase_q) && !abort_i;
+  assign ref_flush       = abort_i || cal_start_i;
+  assign issue_t0        = {issue_i.t0_cycle, issue_i.t0_frac};
   assign ref_half_period = TIME_W'(period_q) << (STEP_W - 1);
-  assign ref_rise_sum = ref_t0_q + (T0_W'(nom_compare_q) << (FRAC_W - STEP_W)) + ROUND_HALF;
+  assign ref_rise_sum    = ref_t0_q + (T0_W'(nom_compare_q) << (FRAC_W - STEP_W)) + ROUND_HALF;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -583,23 +589,23 @@ module tmu_tg_cal
   assign ref_offer_action = ref_valid_q[REF_RISE_STAGE] ? ACT_HIGH : ACT_LOW;
 
   tmu_tg_event_queue #(
-      .DEPTH(EVQ_DEPTH),
-      .TAG_W(1)
+    .DEPTH(EVQ_DEPTH),
+    .TAG_W(1)
   ) u_ref_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (ref_flush),
-      .now_i         (now_i),
-      .offer_valid_i (ref_offer_valid),
-      .offer_cycle_i (ref_offer_time[TIME_W-1:STEP_W]),
-      .offer_code_i  (ref_offer_time[STEP_W-1:0]),
-      .offer_action_i(ref_offer_action),
-      .offer_tag_i   (1'b0),
-      .offer_error_o (ref_offer_error),
-      .offer_cause_o (ref_offer_cause),
-      .event_o       (ref_event_o),
-      .event_tag_o   (ref_tag),
-      .empty_o       (ref_empty)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (ref_flush),
+    .now_i         (now_i),
+    .offer_valid_i (ref_offer_valid),
+    .offer_cycle_i (ref_offer_time[TIME_W-1:STEP_W]),
+    .offer_code_i  (ref_offer_time[STEP_W-1:0]),
+    .offer_action_i(ref_offer_action),
+    .offer_tag_i   (1'b0),
+    .offer_error_o (ref_offer_error),
+    .offer_cause_o (ref_offer_cause),
+    .event_o       (ref_event_o),
+    .event_tag_o   (ref_tag),
+    .empty_o       (ref_empty)
   );
 
   // ==========================================================================

@@ -7,30 +7,30 @@
 module tmu_tg_edge_calc
   import tmu_tg_pkg::*;
 (
-  input  logic                              clk_i,
+  input logic clk_i,
 
   // Issue cycle
-  input  logic [CYCLE_W-1:0]                t0_cycle_i,
-  input  logic [FRAC_W-1:0]                 t0_frac_i,
+  input logic [CYCLE_W-1:0] t0_cycle_i,
+  input logic [ FRAC_W-1:0] t0_frac_i,
 
   // One cycle after issue
-  input  logic [TG_CHANS-1:0][OFFSET_W-1:0] offset_i,
-  input  logic [TG_CHANS-1:0][DESKEW_W-1:0] deskew_i,
+  input logic [TG_CHANS-1:0][OFFSET_W-1:0] offset_i,
+  input logic [TG_CHANS-1:0][DESKEW_W-1:0] deskew_i,
 
   // Entry cycle, three cycles after issue
-  output logic [TG_CHANS-1:0][CYCLE_W-1:0]  fire_cycle_o,
-  output logic [TG_CHANS-1:0][CODE_W-1:0]   code_o
+  output logic [TG_CHANS-1:0][CYCLE_W-1:0] fire_cycle_o,
+  output logic [TG_CHANS-1:0][ CODE_W-1:0] code_o
 );
 
   // Edge times in vernier steps, 20.8 modulo 2^20 T
   localparam int unsigned TIME_W = CYCLE_W + STEP_W;
-  localparam int unsigned SUM_W  = OFFSET_W + 2;
+  localparam int unsigned SUM_W = OFFSET_W + 2;
   localparam int unsigned DROP_W = FRAC_W - STEP_W;
 
-  logic [TIME_W-1:0]                 t0_step_q;
-  logic [TIME_W-1:0]                 t0_step_hold_q;
-  logic [TG_CHANS-1:0][SUM_W-1:0]    edge_offset_q;
-  logic [TG_CHANS-1:0][TIME_W-1:0]   edge_time_q;
+  logic [  TIME_W-1:0]             t0_step_q;
+  logic [  TIME_W-1:0]             t0_step_hold_q;
+  logic [TG_CHANS-1:0][ SUM_W-1:0] edge_offset_q;
+  logic [TG_CHANS-1:0][TIME_W-1:0] edge_time_q;
 
   // ==========================================================================
   // Stage 1, rounding of t0

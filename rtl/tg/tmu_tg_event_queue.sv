@@ -10,23 +10,23 @@ module tmu_tg_event_queue
   parameter int unsigned DEPTH = EVQ_DEPTH,
   parameter int unsigned TAG_W = 1
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                flush_i,
-  input  logic [CYCLE_W-1:0]  now_i,
-  input  logic                offer_valid_i,
-  input  logic [CYCLE_W-1:0]  offer_cycle_i,
-  input  logic [CODE_W-1:0]   offer_code_i,
-  input  logic [ACTION_W-1:0] offer_action_i,
-  input  logic [TAG_W-1:0]    offer_tag_i,
-  output logic                offer_error_o,
-  output logic [3:0]          offer_cause_o,
-  output tg_event_t           event_o,
-  output logic [TAG_W-1:0]    event_tag_o,
-  output logic                empty_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     flush_i,
+  input  logic      [ CYCLE_W-1:0] now_i,
+  input  logic                     offer_valid_i,
+  input  logic      [ CYCLE_W-1:0] offer_cycle_i,
+  input  logic      [  CODE_W-1:0] offer_code_i,
+  input  logic      [ACTION_W-1:0] offer_action_i,
+  input  logic      [   TAG_W-1:0] offer_tag_i,
+  output logic                     offer_error_o,
+  output logic      [         3:0] offer_cause_o,
+  output tg_event_t                event_o,
+  output logic      [   TAG_W-1:0] event_tag_o,
+  output logic                     empty_o
 );
 
-  localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // With every check passed the cause reads as the next cause number, so a
@@ -43,38 +43,38 @@ module tmu_tg_event_queue
   // ==========================================================================
   // State
   // ==========================================================================
-  entry_t              entry_q [DEPTH];
-  logic [PTR_W-1:0]    head_q;
-  logic [PTR_W-1:0]    tail_q;
-  logic [COUNT_W-1:0]  count_q;
-  logic [CYCLE_W-1:0]  newest_cycle_q;
-  tg_event_t           event_q;
-  logic [TAG_W-1:0]    event_tag_q;
+  entry_t                  entry_q        [DEPTH];
+  logic      [  PTR_W-1:0] head_q;
+  logic      [  PTR_W-1:0] tail_q;
+  logic      [COUNT_W-1:0] count_q;
+  logic      [CYCLE_W-1:0] newest_cycle_q;
+  tg_event_t               event_q;
+  logic      [  TAG_W-1:0] event_tag_q;
 
-  entry_t              head;
-  entry_t              offer;
-  logic [CYCLE_W-1:0]  next_cycle;
-  logic [CYCLE_W-1:0]  lead_now;
-  logic [CYCLE_W-1:0]  lead_newest;
-  logic                stored;
-  logic                past;
-  logic                order;
-  logic                full;
-  logic                take;
-  logic                head_due;
-  logic                bypass;
-  logic                push;
-  logic                pop;
+  entry_t                  head;
+  entry_t                  offer;
+  logic      [CYCLE_W-1:0] next_cycle;
+  logic      [CYCLE_W-1:0] lead_now;
+  logic      [CYCLE_W-1:0] lead_newest;
+  logic                    stored;
+  logic                    past;
+  logic                    order;
+  logic                    full;
+  logic                    take;
+  logic                    head_due;
+  logic                    bypass;
+  logic                    push;
+  logic                    pop;
 
-  assign head       = entry_q[head_q];
-  assign offer      = '{
-    cycle:  offer_cycle_i,
-    code:   offer_code_i,
-    action: offer_action_i,
-    tag:    offer_tag_i
-  };
+  assign head = entry_q[head_q];
+  assign offer = '{
+          cycle: offer_cycle_i,
+          code: offer_code_i,
+          action: offer_action_i,
+          tag: offer_tag_i
+      };
   assign next_cycle = now_i + CYCLE_W'(1);
-  assign stored     = (count_q != '0);
+  assign stored = (count_q != '0);
 
   // ==========================================================================
   // Entry checks
@@ -83,12 +83,12 @@ module tmu_tg_event_queue
   // order, so the newest stored event stands for the last one taken. Once the
   // store is empty the past check covers the order check, and a long gap
   // cannot wrap the signed difference.
-  assign lead_now    = offer_cycle_i - now_i;
+  assign lead_now = offer_cycle_i - now_i;
   assign lead_newest = offer_cycle_i - newest_cycle_q;
 
-  assign past  = lead_now[CYCLE_W-1] || (lead_now == '0);
+  assign past = lead_now[CYCLE_W-1] || (lead_now == '0);
   assign order = stored && (lead_newest[CYCLE_W-1] || (lead_newest == '0));
-  assign full  = (count_q == COUNT_W'(DEPTH));
+  assign full = (count_q == COUNT_W'(DEPTH));
 
   always_comb begin
     if (past) begin
@@ -107,11 +107,11 @@ module tmu_tg_event_queue
   // ==========================================================================
   // Store and release
   // ==========================================================================
-  assign take     = offer_valid_i && !(past || order || full) && !flush_i;
-  assign head_due = stored && (head.cycle == next_cycle);
-  assign bypass   = take && !stored && (offer_cycle_i == next_cycle);
-  assign push     = take && !bypass;
-  assign pop      = head_due && !flush_i;
+  assign take          = offer_valid_i && !(past || order || full) && !flush_i;
+  assign head_due      = stored && (head.cycle == next_cycle);
+  assign bypass        = take && !stored && (offer_cycle_i == next_cycle);
+  assign push          = take && !bypass;
+  assign pop           = head_due && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,9 +120,9 @@ module tmu_tg_event_queue
       count_q        <= '0;
       newest_cycle_q <= '0;
     end else if (flush_i) begin
-      head_q         <= '0;
-      tail_q         <= '0;
-      count_q        <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
     end else begin
       if (push) begin
         tail_q         <= (tail_q == PTR_W'(DEPTH - 1)) ? '0 : tail_q + 1'b1;

@@ -7,57 +7,57 @@
 module tmu_tg_period
   import tmu_tg_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Commands
-  input  tg_cmd_t                  cmd_i,
-  input  logic                     start_i,
+  input tg_cmd_t cmd_i,
+  input logic    start_i,
 
   // Vector stream
-  input  logic                     vec_valid_i,
-  output logic                     vec_ready_o,
-  input  tg_vector_t               vec_data_i,
+  input  logic       vec_valid_i,
+  output logic       vec_ready_o,
+  input  tg_vector_t vec_data_i,
 
   // Period table access
-  input  tg_period_wr_t            period_wr_i,
-  input  logic [SET_W-1:0]         period_rd_set_i,
-  output logic [PERIOD_W-1:0]      period_rd_data_o,
+  input  tg_period_wr_t                period_wr_i,
+  input  logic          [   SET_W-1:0] period_rd_set_i,
+  output logic          [PERIOD_W-1:0] period_rd_data_o,
 
   // Calibration source
-  input  tg_cal_cfg_t              cal_cfg_i,
-  input  tg_cal_vector_t           cal_vector_i,
+  input tg_cal_cfg_t    cal_cfg_i,
+  input tg_cal_vector_t cal_vector_i,
 
   // Run end and errors
-  input  logic                     pins_idle_i,
-  input  logic                     last_result_i,
-  input  logic                     fatal_i,
+  input logic pins_idle_i,
+  input logic last_result_i,
+  input logic fatal_i,
 
   // Issue and control
-  output tg_issue_t                issue_o,
-  output logic [CYCLE_W-1:0]       now_o,
-  output tg_state_e                state_o,
-  output logic [FIFO_LEVEL_W-1:0]  fifo_level_o,
-  output logic                     end_taken_o,
-  output logic                     abort_o,
-  output logic                     drivers_off_o,
-  output logic                     run_done_o,
-  output logic                     cal_start_o,
-  output logic                     cal_done_o,
-  output tg_error_t                underrun_err_o,
-  output tg_error_t                abort_err_o
+  output tg_issue_t                    issue_o,
+  output logic      [     CYCLE_W-1:0] now_o,
+  output tg_state_e                    state_o,
+  output logic      [FIFO_LEVEL_W-1:0] fifo_level_o,
+  output logic                         end_taken_o,
+  output logic                         abort_o,
+  output logic                         drivers_off_o,
+  output logic                         run_done_o,
+  output logic                         cal_start_o,
+  output logic                         cal_done_o,
+  output tg_error_t                    underrun_err_o,
+  output tg_error_t                    abort_err_o
 );
 
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
-  localparam int unsigned         NextIntW  = NEXT_W - FRAC_W;
-  localparam int unsigned         DrainW    = $clog2(RETURN_LAT);
+  localparam int unsigned NextIntW = NEXT_W - FRAC_W;
+  localparam int unsigned DrainW = $clog2(RETURN_LAT);
 
-  localparam logic [NEXT_W-1:0]   NextLead  = NEXT_W'(LEAD) << FRAC_W;
-  localparam logic [NEXT_W-1:0]   NextOne   = NEXT_W'(1) << FRAC_W;
-  localparam logic [NextIntW-1:0] DueLimit  = NextIntW'(LEAD);
-  localparam logic [DrainW-1:0]   DrainLast = DrainW'(RETURN_LAT - 1);
+  localparam logic [NEXT_W-1:0] NextLead = NEXT_W'(LEAD) << FRAC_W;
+  localparam logic [NEXT_W-1:0] NextOne = NEXT_W'(1) << FRAC_W;
+  localparam logic [NextIntW-1:0] DueLimit = NextIntW'(LEAD);
+  localparam logic [DrainW-1:0] DrainLast = DrainW'(RETURN_LAT - 1);
 
   // Vector as held in the FIFO, with its period less one clock
   typedef struct packed {
@@ -102,40 +102,40 @@ module tmu_tg_period
   // ==========================================================================
   // Commands and run events
   // ==========================================================================
-  tg_state_e   state_q;
-  tg_state_e   state_d;
-  logic        end_issued_q;
-  logic        last_seen_q;
-  logic        cal_end_q;
+  tg_state_e state_q;
+  tg_state_e state_d;
+  logic      end_issued_q;
+  logic      last_seen_q;
+  logic      cal_end_q;
 
-  logic        running;
-  logic        calibrating;
-  logic        active;
-  logic        start;
-  logic        abort_cmd;
-  logic        run_start;
-  logic        cal_start;
-  logic        abort;
-  logic        run_done;
-  logic        cal_done;
+  logic      running;
+  logic      calibrating;
+  logic      active;
+  logic      start;
+  logic      abort_cmd;
+  logic      run_start;
+  logic      cal_start;
+  logic      abort;
+  logic      run_done;
+  logic      cal_done;
 
-  assign running     = (state_q == ST_RUNNING);
+  assign running = (state_q == ST_RUNNING);
   assign calibrating = (state_q == ST_CALIBRATING);
-  assign active      = running || calibrating;
+  assign active = running || calibrating;
 
-  assign start       = cmd_i.start || start_i;
-  assign abort_cmd   = cmd_i.abort_req;
-  assign run_start   = (state_q == ST_ARMED) && start && !abort_cmd;
-  assign cal_start   = (state_q == ST_CAL_ARMED) && start && !abort_cmd;
+  assign start = cmd_i.start || start_i;
+  assign abort_cmd = cmd_i.abort_req;
+  assign run_start = (state_q == ST_ARMED) && start && !abort_cmd;
+  assign cal_start = (state_q == ST_CAL_ARMED) && start && !abort_cmd;
 
   // Error reports are registered, so the report cycle is the abort cycle
-  assign abort       = active && fatal_i;
+  assign abort = active && fatal_i;
 
   // An ABORT access in the last cycle is reported in the first IDLE cycle,
   // where it is recorded without an abort.
   assign run_done    = running && end_issued_q && (last_result_i || last_seen_q)
                        && pins_idle_i && !fatal_i;
-  assign cal_done    = calibrating && cal_end_q && !fatal_i;
+  assign cal_done = calibrating && cal_end_q && !fatal_i;
 
   // ==========================================================================
   // State machine
@@ -213,25 +213,25 @@ module tmu_tg_period
   // ==========================================================================
   // Vector input
   // ==========================================================================
-  logic                    ready_q;
-  logic                    end_taken_q;
-  logic                    end_taken_d;
-  logic [FIFO_LEVEL_W-1:0] level_q;
-  logic [FIFO_LEVEL_W-1:0] level_d;
-  logic                    stage_valid_q;
-  tg_vector_t              stage_vector_q;
-  tg_issue_t               issue_q;
+  logic                           ready_q;
+  logic                           end_taken_q;
+  logic                           end_taken_d;
+  logic        [FIFO_LEVEL_W-1:0] level_q;
+  logic        [FIFO_LEVEL_W-1:0] level_d;
+  logic                           stage_valid_q;
+  tg_vector_t                     stage_vector_q;
+  tg_issue_t                      issue_q;
 
-  logic                    take;
-  logic                    flush;
-  logic                    taking_allowed;
-  logic                    vector_issued;
-  fifo_entry_t             stage_entry;
-  logic                    fifo_in_ready;
-  logic                    fifo_out_valid;
-  fifo_entry_t             fifo_out_data;
-  logic                    fifo_pop;
-  logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic                           take;
+  logic                           flush;
+  logic                           taking_allowed;
+  logic                           vector_issued;
+  fifo_entry_t                    stage_entry;
+  logic                           fifo_in_ready;
+  logic                           fifo_out_valid;
+  fifo_entry_t                    fifo_out_data;
+  logic                           fifo_pop;
+  logic        [FIFO_LEVEL_W-1:0] fifo_level;
 
   assign take  = vec_valid_i && ready_q;
 
@@ -260,19 +260,19 @@ module tmu_tg_period
   end
 
   tmu_fifo #(
-    .WIDTH (FifoW),
-    .DEPTH (FIFO_DEPTH)
+    .WIDTH(FifoW),
+    .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush),
-    .in_valid_i  (stage_valid_q),
-    .in_data_i   (stage_entry),
-    .in_ready_o  (fifo_in_ready),
-    .out_valid_o (fifo_out_valid),
-    .out_data_o  (fifo_out_data),
-    .out_ready_i (fifo_pop),
-    .level_o     (fifo_level)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (stage_valid_q),
+    .in_data_i  (stage_entry),
+    .in_ready_o (fifo_in_ready),
+    .out_valid_o(fifo_out_valid),
+    .out_data_o (fifo_out_data),
+    .out_ready_i(fifo_pop),
+    .level_o    (fifo_level)
   );
 
   // Level over the input register, the FIFO and the issue register
@@ -294,8 +294,7 @@ module tmu_tg_period
     end
   end
 
-  assign taking_allowed = !flush && !end_taken_d
-                          && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
+  assign taking_allowed = !flush && !end_taken_d && (level_d < FIFO_LEVEL_W'(FIFO_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,45 +315,42 @@ module tmu_tg_period
   // ==========================================================================
   // Next-vector time and issue
   // ==========================================================================
-  logic [NEXT_W-1:0]       next_q;
-  logic [NEXT_W-1:0]       next_d;
-  logic [SEQ_W-1:0]        seq_q;
-  logic                    stall_q;
-  logic                    missing_q;
-  logic                    cal_last_issued_q;
-  logic [CAL_PERIOD_W-1:0] cal_period_q;
-  tg_issue_t               issue_d;
+  logic      [      NEXT_W-1:0] next_q;
+  logic      [      NEXT_W-1:0] next_d;
+  logic      [       SEQ_W-1:0] seq_q;
+  logic                         stall_q;
+  logic                         missing_q;
+  logic                         cal_last_issued_q;
+  logic      [CAL_PERIOD_W-1:0] cal_period_q;
+  tg_issue_t                    issue_d;
 
-  logic [NextIntW-1:0]     next_int;
-  logic                    due;
-  logic                    run_issue_allowed;
-  logic                    cal_issue_allowed;
-  logic                    issue_run;
-  logic                    issue_cal;
-  logic                    run_missing;
-  logic [CAL_PERIOD_W-1:0] cal_period;
-  logic [NEXT_W-1:0]       cal_period_less_one;
-  logic [NEXT_W-1:0]       period_less_one;
+  logic      [    NextIntW-1:0] next_int;
+  logic                         due;
+  logic                         run_issue_allowed;
+  logic                         cal_issue_allowed;
+  logic                         issue_run;
+  logic                         issue_cal;
+  logic                         run_missing;
+  logic      [CAL_PERIOD_W-1:0] cal_period;
+  logic      [      NEXT_W-1:0] cal_period_less_one;
+  logic      [      NEXT_W-1:0] period_less_one;
 
   // The next vector is issued in the coming cycle when its time will be
   // below LEAD there, so the test here is against LEAD + 1.
   assign next_int = next_q[NEXT_W-1:FRAC_W];
-  assign due      = (next_int <= DueLimit);
+  assign due = (next_int <= DueLimit);
 
-  assign run_issue_allowed = run_start
-                             || (running && !end_issued_q && !stall_q && !fatal_i);
-  assign cal_issue_allowed = cal_start
-                             || (calibrating && !cal_last_issued_q && !fatal_i);
+  assign run_issue_allowed = run_start || (running && !end_issued_q && !stall_q && !fatal_i);
+  assign cal_issue_allowed = cal_start || (calibrating && !cal_last_issued_q && !fatal_i);
 
-  assign issue_run   = run_issue_allowed && due && fifo_out_valid;
+  assign issue_run = run_issue_allowed && due && fifo_out_valid;
   assign run_missing = run_issue_allowed && due && !fifo_out_valid;
-  assign issue_cal   = cal_issue_allowed && due;
-  assign fifo_pop    = issue_run;
+  assign issue_cal = cal_issue_allowed && due;
+  assign fifo_pop = issue_run;
 
-  assign cal_period          = cal_start ? cal_cfg_i.period : cal_period_q;
+  assign cal_period = cal_start ? cal_cfg_i.period : cal_period_q;
   assign cal_period_less_one = NEXT_W'(cal_period - 1'b1) << FRAC_W;
-  assign period_less_one     = issue_cal ? cal_period_less_one
-                                         : NEXT_W'(fifo_out_data.period_less_one);
+  assign period_less_one = issue_cal ? cal_period_less_one : NEXT_W'(fifo_out_data.period_less_one);
 
   // Next-vector time. This add and the due compare form the only
   // single-cycle loop of the block. A due vector that does not issue holds
@@ -387,9 +383,9 @@ module tmu_tg_period
       issue_d.last   = !cal_start && cal_vector_i.last;
       issue_d.codes  = {TG_PINS{PIN_KEEP}};
     end else begin
-      issue_d.last   = fifo_out_data.last;
-      issue_d.set    = fifo_out_data.set;
-      issue_d.codes  = fifo_out_data.codes;
+      issue_d.last  = fifo_out_data.last;
+      issue_d.set   = fifo_out_data.set;
+      issue_d.codes = fifo_out_data.codes;
     end
   end
 
@@ -504,11 +500,11 @@ module tmu_tg_period
 
   // The done pulses mark the last active cycle, so the registered interrupt
   // flags show them from the first IDLE cycle on.
-  assign abort_o       = abort;
-  assign cal_start_o   = cal_start;
-  assign drivers_off_o = abort || cal_start;
-  assign run_done_o    = run_done;
-  assign cal_done_o    = cal_done;
+  assign abort_o        = abort;
+  assign cal_start_o    = cal_start;
+  assign drivers_off_o  = abort || cal_start;
+  assign run_done_o     = run_done;
+  assign cal_done_o     = cal_done;
 
   // Fields read by other units only
   logic unused_inputs;
@@ -525,26 +521,25 @@ module tmu_tg_period
 
   // FIFO and vector handshake
   `TMU_ASSERT(a_level_bound, level_q <= FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
-  `TMU_ASSERT(a_level_count, level_q == FIFO_LEVEL_W'(stage_valid_q) + fifo_level
-              + FIFO_LEVEL_W'(vector_issued), clk_i, rst_ni)
+  `TMU_ASSERT(a_level_count,
+              level_q == FIFO_LEVEL_W'(stage_valid_q) + fifo_level + FIFO_LEVEL_W'(vector_issued),
+              clk_i, rst_ni)
   `TMU_ASSERT(a_take_room, take |-> level_q < FIFO_LEVEL_W'(FIFO_DEPTH), clk_i, rst_ni)
   `TMU_ASSERT(a_push_room, stage_valid_q |-> fifo_in_ready, clk_i, rst_ni)
-  `TMU_ASSERT(a_ready_states, vec_ready_o |-> (state_q == ST_ARMED) || running,
-              clk_i, rst_ni)
+  `TMU_ASSERT(a_ready_states, vec_ready_o |-> (state_q == ST_ARMED) || running, clk_i, rst_ni)
   `TMU_ASSERT(a_nothing_after_end, end_taken_q |-> !vec_ready_o, clk_i, rst_ni)
 
   // Issue
   `TMU_ASSERT(a_issue_states, issue_o.valid |-> active, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_one_source, !(issue_run && issue_cal), clk_i, rst_ni)
-  `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1),
-              clk_i, rst_ni)
-  `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid
-              || issue_o.seq == $past(issue_o.seq) + 1'b1, clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1), clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid || issue_o.seq == $past(issue_o.seq)
+                           + 1'b1, clk_i, rst_ni)
   `TMU_ASSERT(a_next_floor, active |-> next_int >= NextIntW'(LEAD), clk_i, rst_ni)
 
   // Run end
   `TMU_ASSERT(a_drain_start, abort |=> state_q == ST_DRAINING, clk_i, rst_ni)
-  `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT + 1) state_q == ST_IDLE, clk_i, rst_ni)
+  `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT+1) state_q == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_single_pulse, !(run_done_o && cal_done_o), clk_i, rst_ni)
 
   // Corner cases
@@ -552,19 +547,22 @@ module tmu_tg_period
   `TMU_COVER(c_issue_every_cycle, issue_o.valid && !issue_o.cal ##1 issue_o.valid, clk_i, rst_ni)
   `TMU_COVER(c_underrun, underrun_err_d.valid, clk_i, rst_ni)
   `TMU_COVER(c_start_with_abort, (state_q == ST_ARMED) && start && abort_cmd, clk_i, rst_ni)
-  `TMU_COVER(c_abort_at_run_end, running && end_issued_q && (last_result_i || last_seen_q)
-             && pins_idle_i && abort_cmd, clk_i, rst_ni)
+  `TMU_COVER(c_abort_at_run_end,
+             running && end_issued_q && (last_result_i || last_seen_q) && pins_idle_i && abort_cmd,
+             clk_i, rst_ni)
   `TMU_COVER(c_abort_after_last, abort && last_seen_q, clk_i, rst_ni)
   `TMU_COVER(c_cal_done, cal_done, clk_i, rst_ni)
 
 
   // Starts, aborts and run ends
-  `TMU_COVER(c_period_longest, issue_run && (fifo_out_data.period_less_one
-             == PERIOD_W'({PERIOD_W{1'b1}} - PERIOD_MIN)), clk_i, rst_ni)
+  `TMU_COVER(
+      c_period_longest,
+      issue_run && (fifo_out_data.period_less_one == PERIOD_W'({PERIOD_W{1'b1}} - PERIOD_MIN)),
+      clk_i, rst_ni)
   `TMU_COVER(c_start_input_run, (state_q == ST_ARMED) && start_i && !cmd_i.start && !abort_cmd,
              clk_i, rst_ni)
-  `TMU_COVER(c_start_input_cal, (state_q == ST_CAL_ARMED) && start_i && !cmd_i.start
-             && !abort_cmd, clk_i, rst_ni)
+  `TMU_COVER(c_start_input_cal, (state_q == ST_CAL_ARMED) && start_i && !cmd_i.start && !abort_cmd,
+             clk_i, rst_ni)
   `TMU_COVER(c_start_both, (run_start || cal_start) && cmd_i.start && start_i, clk_i, rst_ni)
   `TMU_COVER(c_start_in_drain, (state_q == ST_DRAINING) && start_i, clk_i, rst_ni)
   `TMU_COVER(c_abort_idle, abort_cmd && (state_q == ST_IDLE), clk_i, rst_ni)

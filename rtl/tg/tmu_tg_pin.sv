@@ -9,49 +9,49 @@ module tmu_tg_pin
 #(
   parameter int unsigned PIN = 0
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  tg_state_e                          state_i,
-  input  logic [CYCLE_W-1:0]                 now_i,
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input tg_state_e               state_i,
+  input logic      [CYCLE_W-1:0] now_i,
 
   // Issued vectors and run control
-  input  tg_issue_t                          issue_i,
-  input  logic                               abort_i,
-  input  logic                               drivers_off_i,
+  input tg_issue_t issue_i,
+  input logic      abort_i,
+  input logic      drivers_off_i,
 
   // Timing memory and deskew registers
-  input  tg_table_req_t                      table_req_i,
-  output logic                               table_ready_o,
-  output logic [APB_DATA_W-1:0]              table_rdata_o,
-  input  tg_deskew_wr_t                      reg_deskew_wr_i,
-  input  tg_deskew_wr_t                      cal_deskew_wr_i,
-  output logic [TG_CHANS-1:0][DESKEW_W-1:0]  deskew_o,
+  input  tg_table_req_t                                table_req_i,
+  output logic                                         table_ready_o,
+  output logic          [APB_DATA_W-1:0]               table_rdata_o,
+  input  tg_deskew_wr_t                                reg_deskew_wr_i,
+  input  tg_deskew_wr_t                                cal_deskew_wr_i,
+  output logic          [  TG_CHANS-1:0][DESKEW_W-1:0] deskew_o,
 
   // Calibration controls
-  input  tg_cal_ctrl_t                       cal_ctrl_i,
-  input  logic [OFFSET_W-1:0]                cal_time_i,
-  input  logic                               cal_active_i,
+  input tg_cal_ctrl_t                cal_ctrl_i,
+  input logic         [OFFSET_W-1:0] cal_time_i,
+  input logic                        cal_active_i,
 
   // Timing macro
-  output tg_event_t [TG_CHANS-1:0]           event_o,
-  input  tg_return_t [TG_LANES-1:0]          return_i,
+  output tg_event_t  [TG_CHANS-1:0] event_o,
+  input  tg_return_t [TG_LANES-1:0] return_i,
 
   // Outcomes, samples and errors
-  output tg_outcome_t [TG_LANES-1:0]         outcome_o,
-  output tg_sample_t                         sample_o,
-  output tg_error_t                          timing_err_o,
-  output tg_error_t                          macro_err_o,
-  output logic                               idle_o
+  output tg_outcome_t [TG_LANES-1:0] outcome_o,
+  output tg_sample_t                 sample_o,
+  output tg_error_t                  timing_err_o,
+  output tg_error_t                  macro_err_o,
+  output logic                       idle_o
 );
 
   // ==========================================================================
   // Types
   // ==========================================================================
-  localparam logic [PIN_W-1:0] PIN_ID       = PIN_W'(PIN);
-  localparam int unsigned      FORMAT_W     = $bits(format_e);
-  localparam int unsigned      CONFIG_W     = FORMAT_W + 1;
-  localparam int unsigned      WORD_FIELD_W = OFFSET_W;
-  localparam int unsigned      CONFIG_WORD  = TG_CHANS;
+  localparam logic [PIN_W-1:0] PIN_ID = PIN_W'(PIN);
+  localparam int unsigned FORMAT_W = $bits(format_e);
+  localparam int unsigned CONFIG_W = FORMAT_W + 1;
+  localparam int unsigned WORD_FIELD_W = OFFSET_W;
+  localparam int unsigned CONFIG_WORD = TG_CHANS;
 
   // One timing set of the pin, word s of the timing memory
   typedef struct packed {
@@ -94,7 +94,7 @@ module tmu_tg_pin
   typedef struct packed {
     logic                valid;
     logic                cal;
-    logic                sample;
+    logic sample;
     logic [SEQ_W-1:0]    seq;
     pin_code_e           code;
     cal_phase_e          phase;
@@ -105,33 +105,33 @@ module tmu_tg_pin
 
   // Placed events of one vector, two and three cycles after issue
   typedef struct packed {
-    logic                                valid;
-    logic [SEQ_W-1:0]                    seq;
-    logic [TG_CHANS-1:0]                 place;
-    logic [TG_CHANS-1:0][ACTION_W-1:0]   action;
-    compare_tag_t                        tag;
-    logic                                window_bad;
+    logic                              valid;
+    logic [SEQ_W-1:0]                  seq;
+    logic [TG_CHANS-1:0]               place;
+    logic [TG_CHANS-1:0][ACTION_W-1:0] action;
+    compare_tag_t                      tag;
+    logic                              window_bad;
   } event_stage_t;
 
   // ==========================================================================
   // Timing memory
   // ==========================================================================
-  table_state_e              table_state_q;
-  tg_table_req_t             table_req_q;
-  logic [APB_DATA_W-1:0]     table_rdata_q;
-  logic                      table_take;
-  logic                      table_store;
-  logic [APB_DATA_W-1:0]     old_field;
-  logic [APB_DATA_W-1:0]     byte_mask;
-  logic [APB_DATA_W-1:0]     new_field;
-  timing_word_t              old_word;
-  timing_word_t              new_word;
+  table_state_e                   table_state_q;
+  tg_table_req_t                  table_req_q;
+  logic          [APB_DATA_W-1:0] table_rdata_q;
+  logic                           table_take;
+  logic                           table_store;
+  logic          [APB_DATA_W-1:0] old_field;
+  logic          [APB_DATA_W-1:0] byte_mask;
+  logic          [APB_DATA_W-1:0] new_field;
+  timing_word_t                   old_word;
+  timing_word_t                   new_word;
 
-  logic                      ram_en;
-  logic                      ram_we;
-  logic [SET_W-1:0]          ram_addr;
-  logic [TIMING_W-1:0]       ram_rdata;
-  logic                      run_read;
+  logic                           ram_en;
+  logic                           ram_we;
+  logic          [     SET_W-1:0] ram_addr;
+  logic          [  TIMING_W-1:0] ram_rdata;
+  logic                           run_read;
 
   assign table_take = table_req_i.valid && (table_req_i.pin == PIN_ID)
                       && (table_state_q == TABLE_IDLE);
@@ -197,20 +197,20 @@ module tmu_tg_pin
 
   // The run path owns the port from issue on, table accesses only in IDLE
   assign run_read = issue_i.valid && !issue_i.cal;
-  assign ram_en   = run_read || (table_state_q == TABLE_READ) || table_store;
-  assign ram_we   = table_store;
+  assign ram_en = run_read || (table_state_q == TABLE_READ) || table_store;
+  assign ram_we = table_store;
   assign ram_addr = (table_state_q == TABLE_IDLE) ? issue_i.set : table_req_q.set;
 
   tmu_ram_1p #(
-    .DEPTH (TG_SETS),
-    .WIDTH (TIMING_W)
+    .DEPTH(TG_SETS),
+    .WIDTH(TIMING_W)
   ) u_timing_ram (
-    .clk_i   (clk_i),
-    .en_i    (ram_en),
-    .we_i    (ram_we),
-    .addr_i  (ram_addr),
-    .wdata_i (new_word),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .en_i   (ram_en),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(new_word),
+    .rdata_o(ram_rdata)
   );
 
   assign table_ready_o = (table_state_q == TABLE_DONE);
@@ -244,8 +244,8 @@ module tmu_tg_pin
   // ==========================================================================
   // Issue stage
   // ==========================================================================
-  vector_stage_t vector_q;
-  logic [SEQ_W-1:0] latest_seq_q;
+  vector_stage_t             vector_q;
+  logic          [SEQ_W-1:0] latest_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,15 +270,15 @@ module tmu_tg_pin
   // ==========================================================================
   // Formatter
   // ==========================================================================
-  logic                                drive_on_q;
-  logic                                drive_on_d;
-  logic [TG_CHANS-1:0]                 place;
-  logic [TG_CHANS-1:0][ACTION_W-1:0]   action;
-  logic [TG_CHANS-1:0][OFFSET_W-1:0]   edge_offset;
-  logic [TG_CHANS-1:0][DESKEW_W-1:0]   edge_deskew;
-  compare_tag_t                        tag;
-  logic                                window_bad;
-  logic                                level;
+  logic                                      drive_on_q;
+  logic                                      drive_on_d;
+  logic         [TG_CHANS-1:0]               place;
+  logic         [TG_CHANS-1:0][ACTION_W-1:0] action;
+  logic         [TG_CHANS-1:0][OFFSET_W-1:0] edge_offset;
+  logic         [TG_CHANS-1:0][DESKEW_W-1:0] edge_deskew;
+  compare_tag_t                              tag;
+  logic                                      window_bad;
+  logic                                      level;
 
   assign level = vector_q.code[0];
 
@@ -294,10 +294,10 @@ module tmu_tg_pin
     window_bad  = 1'b0;
     drive_on_d  = drive_on_q;
 
-    tag        = '0;
-    tag.cal    = vector_q.cal;
-    tag.window = old_word.window && !vector_q.cal;
-    tag.index  = vector_q.seq[ROB_W-1:0];
+    tag         = '0;
+    tag.cal     = vector_q.cal;
+    tag.window  = old_word.window && !vector_q.cal;
+    tag.index   = vector_q.seq[ROB_W-1:0];
     unique case (vector_q.code)
       PIN_CH:  tag.expected = EXPECT_HIGH;
       PIN_CM:  tag.expected = EXPECT_MID;
@@ -308,9 +308,9 @@ module tmu_tg_pin
       // Pattern vector
       unique case (vector_q.code)
         PIN_D0, PIN_D1: begin
-          drive_on_d     = 1'b1;
-          place[CH_E1]   = 1'b1;
-          action[CH_E1]  = {1'b0, level};
+          drive_on_d    = 1'b1;
+          place[CH_E1]  = 1'b1;
+          action[CH_E1] = {1'b0, level};
           unique case (old_word.format)
             FMT_RZ: begin
               place[CH_E2]  = 1'b1;
@@ -430,19 +430,19 @@ module tmu_tg_pin
   // ==========================================================================
   // Edge times
   // ==========================================================================
-  logic [TG_CHANS-1:0][CYCLE_W-1:0] fire_cycle;
-  logic [TG_CHANS-1:0][CODE_W-1:0]  fire_code;
-  event_stage_t                     sum_q;
-  event_stage_t                     entry_q;
+  logic         [TG_CHANS-1:0][CYCLE_W-1:0] fire_cycle;
+  logic         [TG_CHANS-1:0][ CODE_W-1:0] fire_code;
+  event_stage_t                             sum_q;
+  event_stage_t                             entry_q;
 
   tmu_tg_edge_calc u_edge_calc (
-    .clk_i        (clk_i),
-    .t0_cycle_i   (issue_i.t0_cycle),
-    .t0_frac_i    (issue_i.t0_frac),
-    .offset_i     (edge_offset),
-    .deskew_i     (edge_deskew),
-    .fire_cycle_o (fire_cycle),
-    .code_o       (fire_code)
+    .clk_i       (clk_i),
+    .t0_cycle_i  (issue_i.t0_cycle),
+    .t0_frac_i   (issue_i.t0_frac),
+    .offset_i    (edge_offset),
+    .deskew_i    (edge_deskew),
+    .fire_cycle_o(fire_cycle),
+    .code_o      (fire_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,14 +464,14 @@ module tmu_tg_pin
   // ==========================================================================
   // Event queues
   // ==========================================================================
-  logic [TG_CHANS-1:0]          offer_valid;
-  logic [TG_CHANS-1:0]          offer_error;
-  logic [TG_CHANS-1:0][3:0]     offer_cause;
-  tg_event_t [TG_CHANS-1:0]     queue_event;
-  logic [TG_CHANS-1:0]          queue_empty;
-  logic [TG_LANES-1:0][TAG_W-1:0] lane_tag;
-  logic [TG_CHANS-1:0]          queue_flush;
-  logic                         drivers_off_q;
+  logic      [TG_CHANS-1:0]            offer_valid;
+  logic      [TG_CHANS-1:0]            offer_error;
+  logic      [TG_CHANS-1:0][      3:0] offer_cause;
+  tg_event_t [TG_CHANS-1:0]            queue_event;
+  logic      [TG_CHANS-1:0]            queue_empty;
+  logic      [TG_LANES-1:0][TAG_W-1:0] lane_tag;
+  logic      [TG_CHANS-1:0]            queue_flush;
+  logic                                drivers_off_q;
 
   // A bad window keeps its closing out of the queue
   always_comb begin
@@ -488,43 +488,43 @@ module tmu_tg_pin
       logic unused_tag;
 
       tmu_tg_event_queue #(
-        .DEPTH (EVQ_DEPTH),
-        .TAG_W (1)
+        .DEPTH(EVQ_DEPTH),
+        .TAG_W(1)
       ) u_queue (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .flush_i        (queue_flush[chan]),
-        .now_i          (now_i),
-        .offer_valid_i  (offer_valid[chan]),
-        .offer_cycle_i  (fire_cycle[chan]),
-        .offer_code_i   (fire_code[chan]),
-        .offer_action_i (entry_q.action[chan]),
-        .offer_tag_i    (1'b0),
-        .offer_error_o  (offer_error[chan]),
-        .offer_cause_o  (offer_cause[chan]),
-        .event_o        (queue_event[chan]),
-        .event_tag_o    (unused_tag),
-        .empty_o        (queue_empty[chan])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush_i       (queue_flush[chan]),
+        .now_i         (now_i),
+        .offer_valid_i (offer_valid[chan]),
+        .offer_cycle_i (fire_cycle[chan]),
+        .offer_code_i  (fire_code[chan]),
+        .offer_action_i(entry_q.action[chan]),
+        .offer_tag_i   (1'b0),
+        .offer_error_o (offer_error[chan]),
+        .offer_cause_o (offer_cause[chan]),
+        .event_o       (queue_event[chan]),
+        .event_tag_o   (unused_tag),
+        .empty_o       (queue_empty[chan])
       );
     end else begin : g_compare
       tmu_tg_event_queue #(
-        .DEPTH (EVQ_DEPTH),
-        .TAG_W (TAG_W)
+        .DEPTH(EVQ_DEPTH),
+        .TAG_W(TAG_W)
       ) u_queue (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .flush_i        (queue_flush[chan]),
-        .now_i          (now_i),
-        .offer_valid_i  (offer_valid[chan]),
-        .offer_cycle_i  (fire_cycle[chan]),
-        .offer_code_i   (fire_code[chan]),
-        .offer_action_i (entry_q.action[chan]),
-        .offer_tag_i    (entry_q.tag),
-        .offer_error_o  (offer_error[chan]),
-        .offer_cause_o  (offer_cause[chan]),
-        .event_o        (queue_event[chan]),
-        .event_tag_o    (lane_tag[chan-CH_C0]),
-        .empty_o        (queue_empty[chan])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush_i       (queue_flush[chan]),
+        .now_i         (now_i),
+        .offer_valid_i (offer_valid[chan]),
+        .offer_cycle_i (fire_cycle[chan]),
+        .offer_code_i  (fire_code[chan]),
+        .offer_action_i(entry_q.action[chan]),
+        .offer_tag_i   (entry_q.tag),
+        .offer_error_o (offer_error[chan]),
+        .offer_cause_o (offer_cause[chan]),
+        .event_o       (queue_event[chan]),
+        .event_tag_o   (lane_tag[chan-CH_C0]),
+        .empty_o       (queue_empty[chan])
       );
     end
   end
@@ -585,10 +585,10 @@ module tmu_tg_pin
   // Compare lanes
   // ==========================================================================
   lane_record_t [TG_LANES-1:0][RETURN_LAT-1:0] record_q;
-  logic [TG_LANES-1:0][SEQ_W-1:0]              due_vector_q;
-  logic [TG_LANES-1:0]                         fired;
-  logic [TG_LANES-1:0]                         due;
-  logic [TG_LANES-1:0]                         pass;
+  logic         [TG_LANES-1:0][     SEQ_W-1:0] due_vector_q;
+  logic         [TG_LANES-1:0]                 fired;
+  logic         [TG_LANES-1:0]                 due;
+  logic         [TG_LANES-1:0]                 pass;
   logic                                        checking;
   compare_tag_t [TG_LANES-1:0]                 fired_tag;
   compare_tag_t [TG_LANES-1:0]                 due_tag;
@@ -596,7 +596,7 @@ module tmu_tg_pin
   assign fired[LANE_C0] = queue_event[CH_C0].valid && (queue_event[CH_C0].action == ACT_STROBE);
   assign fired[LANE_C1] = queue_event[CH_C1].valid && (queue_event[CH_C1].action != ACT_OPEN);
 
-  assign checking = ((state_i == ST_RUNNING) || (state_i == ST_CALIBRATING)) && !abort_i;
+  assign checking       = ((state_i == ST_RUNNING) || (state_i == ST_CALIBRATING)) && !abort_i;
 
   always_comb begin
     for (int lane = 0; lane < TG_LANES; lane++) begin
@@ -681,7 +681,7 @@ module tmu_tg_pin
       for (int lane = 0; lane < TG_LANES; lane++) begin
         outcome_q[lane].valid <= checking && due[lane] && return_i[lane].valid && !due_tag[lane].cal;
         outcome_q[lane].index <= due_tag[lane].index;
-        outcome_q[lane].fail  <= !pass[lane];
+        outcome_q[lane].fail <= !pass[lane];
       end
       sample_q    <= sample_d;
       macro_err_q <= macro_err_d;
@@ -719,70 +719,93 @@ module tmu_tg_pin
   `TMU_ASSERT(a_ram_one_user, run_read |-> table_state_q == TABLE_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_table_in_idle, table_take |-> state_i == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_deskew_one_source, !(reg_deskew_wr_i.valid && cal_deskew_wr_i.valid), clk_i, rst_ni)
-  `TMU_ASSERT(a_deskew_chan_reg, reg_deskew_wr_i.valid |-> reg_deskew_wr_i.chan < CHAN_W'(TG_CHANS),
-              clk_i, rst_ni)
-  `TMU_ASSERT(a_deskew_chan_cal, cal_deskew_wr_i.valid |-> cal_deskew_wr_i.chan < CHAN_W'(TG_CHANS),
-              clk_i, rst_ni)
+  `TMU_ASSERT(a_deskew_chan_reg,
+              reg_deskew_wr_i.valid |-> reg_deskew_wr_i.chan < CHAN_W'(TG_CHANS), clk_i, rst_ni)
+  `TMU_ASSERT(a_deskew_chan_cal,
+              cal_deskew_wr_i.valid |-> cal_deskew_wr_i.chan < CHAN_W'(TG_CHANS), clk_i, rst_ni)
   `TMU_ASSERT(a_off_alone, drivers_off_q |-> !queue_event[CH_E3].valid, clk_i, rst_ni)
-  `TMU_ASSERT(a_abort_off_only, abort_i |=> !other_event && !queue_event[CH_E3].valid, clk_i, rst_ni)
+  `TMU_ASSERT(a_abort_off_only, abort_i |=> !other_event && !queue_event[CH_E3].valid, clk_i,
+              rst_ni)
   `TMU_ASSERT(a_abort_quiet, abort_i |-> ##2 !any_event, clk_i, rst_ni)
-  `TMU_ASSERT(a_abort_no_error, abort_i |=> !timing_err_o.valid && !macro_err_o.valid, clk_i, rst_ni)
+  `TMU_ASSERT(a_abort_no_error, abort_i |=> !timing_err_o.valid && !macro_err_o.valid, clk_i,
+              rst_ni)
   `TMU_ASSERT(a_abort_records, abort_i |=> !any_record, clk_i, rst_ni)
   `TMU_ASSERT(a_record_strobe, record_q[LANE_C0][0].valid |-> !record_q[LANE_C0][0].tag.window,
               clk_i, rst_ni)
-  `TMU_ASSERT(a_lane_outcome, checking && due[LANE_C0] && return_i[LANE_C0].valid
-              |=> outcome_o[LANE_C0].valid || sample_o.valid, clk_i, rst_ni)
-  `TMU_ASSERT(a_one_sample_lane, !(checking && due[LANE_C0] && due[LANE_C1] && due_tag[LANE_C0].cal
-              && due_tag[LANE_C1].cal), clk_i, rst_ni)
+  `TMU_ASSERT(
+      a_lane_outcome,
+      checking && due[LANE_C0] && return_i[LANE_C0].valid |=> outcome_o[LANE_C0].valid || sample_o.valid,
+      clk_i, rst_ni)
+  `TMU_ASSERT(
+      a_one_sample_lane,
+      !(checking && due[LANE_C0] && due[LANE_C1] && due_tag[LANE_C0].cal && due_tag[LANE_C1].cal),
+      clk_i, rst_ni)
 
 
   // Formats, compare modes and pin codes
-  `TMU_COVER(c_format_nrz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
-             && (old_word.format == FMT_NRZ), clk_i, rst_ni)
-  `TMU_COVER(c_format_rz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
-             && (old_word.format == FMT_RZ), clk_i, rst_ni)
-  `TMU_COVER(c_format_ro, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
-             && (old_word.format == FMT_RO), clk_i, rst_ni)
-  `TMU_COVER(c_format_sbc, vector_q.valid && !vector_q.cal && is_drive(vector_q.code)
-             && (old_word.format == FMT_SBC), clk_i, rst_ni)
-  `TMU_COVER(c_strobe_low, checking && due[LANE_C0] && return_i[LANE_C0].valid
-             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_LOW), clk_i,
-             rst_ni)
-  `TMU_COVER(c_strobe_high, checking && due[LANE_C0] && return_i[LANE_C0].valid
-             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_HIGH), clk_i,
-             rst_ni)
-  `TMU_COVER(c_strobe_mid, checking && due[LANE_C0] && return_i[LANE_C0].valid
-             && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_MID), clk_i,
-             rst_ni)
+  `TMU_COVER(c_format_nrz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
+             ) && (old_word.format == FMT_NRZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_rz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
+             ) && (old_word.format == FMT_RZ), clk_i, rst_ni)
+  `TMU_COVER(c_format_ro, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
+             ) && (old_word.format == FMT_RO), clk_i, rst_ni)
+  `TMU_COVER(c_format_sbc, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
+             ) && (old_word.format == FMT_SBC), clk_i, rst_ni)
+  `TMU_COVER(
+      c_strobe_low,
+      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_LOW),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_strobe_high,
+      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_HIGH),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_strobe_mid,
+      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_MID),
+      clk_i, rst_ni)
   `TMU_COVER(c_strobe_fail, outcome_q[LANE_C0].valid && outcome_q[LANE_C0].fail, clk_i, rst_ni)
-  `TMU_COVER(c_window_low, checking && due[LANE_C1] && return_i[LANE_C1].valid
-             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_LOW), clk_i,
+  `TMU_COVER(
+      c_window_low,
+      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_LOW),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_window_high,
+      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_HIGH),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_window_mid,
+      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_MID),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_window_glitch,
+      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && return_i[LANE_C1].glitch,
+      clk_i, rst_ni)
+  `TMU_COVER(c_mask_off,
+             vector_q.valid && !vector_q.cal && (vector_q.code == PIN_MASK) && drive_on_q, clk_i,
              rst_ni)
-  `TMU_COVER(c_window_high, checking && due[LANE_C1] && return_i[LANE_C1].valid
-             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_HIGH), clk_i,
-             rst_ni)
-  `TMU_COVER(c_window_mid, checking && due[LANE_C1] && return_i[LANE_C1].valid
-             && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_MID), clk_i,
-             rst_ni)
-  `TMU_COVER(c_window_glitch, checking && due[LANE_C1] && return_i[LANE_C1].valid
-             && due_tag[LANE_C1].window && return_i[LANE_C1].glitch, clk_i, rst_ni)
-  `TMU_COVER(c_mask_off, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_MASK)
-             && drive_on_q, clk_i, rst_ni)
-  `TMU_COVER(c_compare_off, vector_q.valid && !vector_q.cal && is_compare(vector_q.code)
-             && drive_on_q, clk_i, rst_ni)
+  `TMU_COVER(c_compare_off, vector_q.valid && !vector_q.cal && is_compare(vector_q.code
+             ) && drive_on_q, clk_i, rst_ni)
   `TMU_COVER(c_keep, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_KEEP), clk_i, rst_ni)
   `TMU_COVER(c_reserved_code, vector_q.valid && !vector_q.cal && (vector_q.code == PIN_RSVD),
              clk_i, rst_ni)
 
   // Deskew at the ends of its range
-  `TMU_COVER(c_deskew_drive_min, vector_q.valid && !vector_q.cal && place[CH_E1]
-             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
-  `TMU_COVER(c_deskew_drive_max, vector_q.valid && !vector_q.cal && place[CH_E1]
-             && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
-  `TMU_COVER(c_deskew_compare_min, vector_q.valid && !vector_q.cal && place[CH_C0]
-             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MIN)), clk_i, rst_ni)
-  `TMU_COVER(c_deskew_compare_max, vector_q.valid && !vector_q.cal && place[CH_C0]
-             && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MAX)), clk_i, rst_ni)
+  `TMU_COVER(
+      c_deskew_drive_min,
+      vector_q.valid && !vector_q.cal && place[CH_E1] && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MIN)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_deskew_drive_max,
+      vector_q.valid && !vector_q.cal && place[CH_E1] && (deskew_q[CH_E1] == DESKEW_W'(DESKEW_MAX)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_deskew_compare_min,
+      vector_q.valid && !vector_q.cal && place[CH_C0] && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MIN)),
+      clk_i, rst_ni)
+  `TMU_COVER(
+      c_deskew_compare_max,
+      vector_q.valid && !vector_q.cal && place[CH_C0] && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MAX)),
+      clk_i, rst_ni)
 
   // Error causes
   `TMU_COVER(c_timing_order, timing_err_d.valid && (timing_err_d.cause == CAUSE_ORDER), clk_i,
@@ -796,8 +819,9 @@ module tmu_tg_pin
   `TMU_COVER(c_missing_c1, checking && due[LANE_C1] && !return_i[LANE_C1].valid, clk_i, rst_ni)
 
   // Calibration sample vector of a pin whose C0 search was not written
-  `TMU_COVER(c_cal_drive_skipped, vector_q.valid && vector_q.cal && vector_q.sample
-             && !vector_q.active && (vector_q.phase != PH_C0) && (vector_q.phase != PH_C1),
-             clk_i, rst_ni)
+  `TMU_COVER(
+      c_cal_drive_skipped,
+      vector_q.valid && vector_q.cal && vector_q.sample && !vector_q.active && (vector_q.phase != PH_C0) && (vector_q.phase != PH_C1),
+      clk_i, rst_ni)
 
 endmodule

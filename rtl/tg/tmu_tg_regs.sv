@@ -9,57 +9,57 @@ module tmu_tg_regs
 #(
   parameter int unsigned ERR_SOURCES = 27
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // APB4 slave
-  input  logic                                           psel_i,
-  input  logic                                           penable_i,
-  input  logic                                           pwrite_i,
-  input  logic [APB_ADDR_W-1:0]                          paddr_i,
-  input  logic [APB_DATA_W-1:0]                          pwdata_i,
-  input  logic [APB_DATA_W/8-1:0]                        pstrb_i,
-  output logic                                           pready_o,
-  output logic [APB_DATA_W-1:0]                          prdata_o,
-  output logic                                           pslverr_o,
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [  APB_ADDR_W-1:0] paddr_i,
+  input  logic [  APB_DATA_W-1:0] pwdata_i,
+  input  logic [APB_DATA_W/8-1:0] pstrb_i,
+  output logic                    pready_o,
+  output logic [  APB_DATA_W-1:0] prdata_o,
+  output logic                    pslverr_o,
 
   // Run state
-  input  tg_state_e                                      state_i,
-  input  logic [FIFO_LEVEL_W-1:0]                        fifo_level_i,
-  input  logic                                           end_taken_i,
-  output tg_cmd_t                                        cmd_o,
+  input  tg_state_e                    state_i,
+  input  logic      [FIFO_LEVEL_W-1:0] fifo_level_i,
+  input  logic                         end_taken_i,
+  output tg_cmd_t                      cmd_o,
 
   // Period table
-  output tg_period_wr_t                                  period_wr_o,
-  output logic [SET_W-1:0]                               period_rd_set_o,
-  input  logic [PERIOD_W-1:0]                            period_rd_data_i,
+  output tg_period_wr_t                period_wr_o,
+  output logic          [   SET_W-1:0] period_rd_set_o,
+  input  logic          [PERIOD_W-1:0] period_rd_data_i,
 
   // Timing memories and deskew registers of the pin slices
-  output tg_table_req_t                                  table_req_o,
-  input  logic [TG_PINS-1:0]                             table_ready_i,
-  input  logic [TG_PINS-1:0][APB_DATA_W-1:0]             table_rdata_i,
-  output tg_deskew_wr_t [TG_PINS-1:0]                    deskew_wr_o,
-  input  logic [TG_PINS-1:0][TG_CHANS-1:0][DESKEW_W-1:0] deskew_i,
+  output tg_table_req_t                                             table_req_o,
+  input  logic          [TG_PINS-1:0]                               table_ready_i,
+  input  logic          [TG_PINS-1:0][APB_DATA_W-1:0]               table_rdata_i,
+  output tg_deskew_wr_t [TG_PINS-1:0]                               deskew_wr_o,
+  input  logic          [TG_PINS-1:0][  TG_CHANS-1:0][DESKEW_W-1:0] deskew_i,
 
   // Calibration
-  output tg_cal_cfg_t                                    cal_cfg_o,
-  input  cal_status_e [TG_PINS-1:0][TG_CHANS-1:0]        cal_status_i,
+  output tg_cal_cfg_t                             cal_cfg_o,
+  input  cal_status_e [TG_PINS-1:0][TG_CHANS-1:0] cal_status_i,
 
   // Counts, errors and interrupt
-  input  logic                                           issue_valid_i,
-  input  logic                                           res_valid_i,
-  input  tg_result_t                                     res_data_i,
-  input  tg_error_t [ERR_SOURCES-1:0]                    errors_i,
-  input  logic                                           run_done_i,
-  input  logic                                           cal_done_i,
-  output logic                                           irq_o
+  input  logic                         issue_valid_i,
+  input  logic                         res_valid_i,
+  input  tg_result_t                   res_data_i,
+  input  tg_error_t  [ERR_SOURCES-1:0] errors_i,
+  input  logic                         run_done_i,
+  input  logic                         cal_done_i,
+  output logic                         irq_o
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int unsigned STRB_W      = APB_DATA_W / 8;
-  localparam int unsigned WORD_LSB    = 2;
+  localparam int unsigned STRB_W = APB_DATA_W / 8;
+  localparam int unsigned WORD_LSB = 2;
   localparam int unsigned WORD_ADDR_W = APB_ADDR_W - WORD_LSB;
 
   // Targets of the address decode, single registers first
@@ -88,7 +88,7 @@ module tmu_tg_regs
   } sel_e;
 
   localparam int unsigned SINGLE_REGS = int'(SEL_CAL_CTRL) + 1;
-  localparam int unsigned SEL_W       = int'(SEL_TIMING) + 1;
+  localparam int unsigned SEL_W = int'(SEL_TIMING) + 1;
   localparam int unsigned SEL_INDEX_W = $bits(sel_e);
 
   localparam logic [SEL_W-1:0] READ_ONLY = SEL_W'(
@@ -106,10 +106,8 @@ module tmu_tg_regs
   localparam int unsigned TIMING_SET_STRIDE = 32;
   localparam int unsigned TIMING_PIN_STRIDE = TIMING_SET_STRIDE * TG_SETS;
 
-  localparam logic [APB_ADDR_W-1:0] CAL_STATUS_END =
-      ADDR_CAL_STATUS + APB_ADDR_W'(4 * TG_PINS);
-  localparam logic [APB_ADDR_W-1:0] PERIOD_END =
-      ADDR_PERIOD + APB_ADDR_W'(4 * TG_SETS);
+  localparam logic [APB_ADDR_W-1:0] CAL_STATUS_END = ADDR_CAL_STATUS + APB_ADDR_W'(4 * TG_PINS);
+  localparam logic [APB_ADDR_W-1:0] PERIOD_END = ADDR_PERIOD + APB_ADDR_W'(4 * TG_SETS);
   localparam logic [APB_ADDR_W-1:0] DESKEW_END =
       ADDR_DESKEW + APB_ADDR_W'(DESKEW_PIN_STRIDE * TG_PINS);
   localparam logic [APB_ADDR_W-1:0] TIMING_END =
@@ -125,14 +123,14 @@ module tmu_tg_regs
   localparam logic [PIN_W-1:0] TIMING_FIRST_PIN = PIN_W'(ADDR_TIMING >> TIMING_PIN_LSB);
 
   // CTRL command bits
-  localparam int unsigned CMD_ARM     = 0;
-  localparam int unsigned CMD_START   = 1;
-  localparam int unsigned CMD_ABORT   = 2;
+  localparam int unsigned CMD_ARM = 0;
+  localparam int unsigned CMD_START = 1;
+  localparam int unsigned CMD_ABORT = 2;
   localparam int unsigned CMD_CAL_ARM = 3;
-  localparam int unsigned CMD_W       = 4;
+  localparam int unsigned CMD_W = 4;
 
   // Calibration limits in 16.8 clock units
-  localparam int unsigned          CAL_TIME_W = OFFSET_W + 1;
+  localparam int unsigned CAL_TIME_W = OFFSET_W + 1;
   localparam logic [CAL_TIME_W-1:0] CMP_MARGIN = CAL_TIME_W'(2 << STEP_W);
   localparam logic [CAL_TIME_W-1:0] DRV_MARGIN = CAL_TIME_W'(4 << STEP_W);
 
@@ -141,33 +139,33 @@ module tmu_tg_regs
   localparam int unsigned CONFIG_BITS = 3;
 
   // IRQ_FLAGS bits of the error codes
-  localparam int unsigned IRQ_UNDERRUN      = 1;
-  localparam int unsigned IRQ_TIMING        = 2;
-  localparam int unsigned IRQ_MACRO         = 3;
-  localparam int unsigned IRQ_ABORT         = 4;
+  localparam int unsigned IRQ_UNDERRUN = 1;
+  localparam int unsigned IRQ_TIMING = 2;
+  localparam int unsigned IRQ_MACRO = 3;
+  localparam int unsigned IRQ_ABORT = 4;
   localparam int unsigned IRQ_CAL_NOT_FOUND = 6;
-  localparam int unsigned IRQ_CAL_RANGE     = 7;
+  localparam int unsigned IRQ_CAL_RANGE = 7;
 
   // Error sources in the order of the top
   localparam int unsigned SRC_UNDERRUN = 0;
-  localparam int unsigned SRC_ABORT    = 1;
-  localparam int unsigned SRC_ROB      = 2;
-  localparam int unsigned SRC_TIMING   = 3;
-  localparam int unsigned SRC_MACRO    = SRC_TIMING + TG_PINS;
-  localparam int unsigned SRC_CAL      = SRC_MACRO + TG_PINS;
-  localparam int unsigned SRC_COUNT    = SRC_CAL + TG_PINS;
+  localparam int unsigned SRC_ABORT = 1;
+  localparam int unsigned SRC_ROB = 2;
+  localparam int unsigned SRC_TIMING = 3;
+  localparam int unsigned SRC_MACRO = SRC_TIMING + TG_PINS;
+  localparam int unsigned SRC_CAL = SRC_MACRO + TG_PINS;
+  localparam int unsigned SRC_COUNT = SRC_CAL + TG_PINS;
 
   // Selection ranks, highest priority first
-  localparam int unsigned RANK_UNDERRUN      = 0;
-  localparam int unsigned RANK_TIMING_FIRST  = 1;
-  localparam int unsigned RANK_ROB           = 2;
-  localparam int unsigned RANK_TIMING_LATE   = 3;
-  localparam int unsigned RANK_TIMING        = 4;
-  localparam int unsigned RANK_MACRO         = RANK_TIMING + TG_PINS - 1;
-  localparam int unsigned RANK_ABORT         = RANK_MACRO + TG_PINS;
+  localparam int unsigned RANK_UNDERRUN = 0;
+  localparam int unsigned RANK_TIMING_FIRST = 1;
+  localparam int unsigned RANK_ROB = 2;
+  localparam int unsigned RANK_TIMING_LATE = 3;
+  localparam int unsigned RANK_TIMING = 4;
+  localparam int unsigned RANK_MACRO = RANK_TIMING + TG_PINS - 1;
+  localparam int unsigned RANK_ABORT = RANK_MACRO + TG_PINS;
   localparam int unsigned RANK_CAL_NOT_FOUND = RANK_ABORT + 1;
-  localparam int unsigned RANK_CAL_RANGE     = RANK_CAL_NOT_FOUND + TG_PINS;
-  localparam int unsigned RANKS              = RANK_CAL_RANGE + TG_PINS;
+  localparam int unsigned RANK_CAL_RANGE = RANK_CAL_NOT_FOUND + TG_PINS;
+  localparam int unsigned RANKS = RANK_CAL_RANGE + TG_PINS;
 
   // ==========================================================================
   // Register layouts
@@ -206,100 +204,100 @@ module tmu_tg_regs
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic            [SEL_W-1:0]                     sel_d;
-  logic            [SEL_W-1:0]                     sel_q;
-  logic                                            pready_q;
+  logic            [        SEL_W-1:0]                 sel_d;
+  logic            [        SEL_W-1:0]                 sel_q;
+  logic                                                pready_q;
 
-  logic            [APB_ADDR_W-1:0]                addr_q;
-  logic            [SET_W-1:0]                     period_set;
-  logic            [PIN_W-1:0]                     timing_pin;
-  logic            [SET_W-1:0]                     timing_set;
-  logic            [WORD_SEL_W-1:0]                timing_word;
-  logic            [PIN_W-1:0]                     deskew_pin;
-  logic            [CHAN_W-1:0]                    deskew_chan;
-  logic            [PIN_W-1:0]                     cal_status_pin;
+  logic            [   APB_ADDR_W-1:0]                 addr_q;
+  logic            [        SET_W-1:0]                 period_set;
+  logic            [        PIN_W-1:0]                 timing_pin;
+  logic            [        SET_W-1:0]                 timing_set;
+  logic            [   WORD_SEL_W-1:0]                 timing_word;
+  logic            [        PIN_W-1:0]                 deskew_pin;
+  logic            [       CHAN_W-1:0]                 deskew_chan;
+  logic            [        PIN_W-1:0]                 cal_status_pin;
 
-  logic                                            access;
-  logic                                            strobed_write;
-  logic            [APB_DATA_W-1:0]                lanes;
-  logic                                            idle;
-  logic                                            cal_busy;
-  logic                                            address_error;
-  logic                                            read_only_error;
-  logic                                            busy_error;
-  logic                                            value_error;
-  logic                                            access_error;
-  logic                                            read_error;
-  logic                                            write_ok;
-  logic            [SEL_W-1:0]                     write_sel;
-  logic                                            table_access;
+  logic                                                access;
+  logic                                                strobed_write;
+  logic            [   APB_DATA_W-1:0]                 lanes;
+  logic                                                idle;
+  logic                                                cal_busy;
+  logic                                                address_error;
+  logic                                                read_only_error;
+  logic                                                busy_error;
+  logic                                                value_error;
+  logic                                                access_error;
+  logic                                                read_error;
+  logic                                                write_ok;
+  logic            [        SEL_W-1:0]                 write_sel;
+  logic                                                table_access;
 
-  logic            [CMD_W-1:0]                     cmd_bits;
-  logic                                            cmd_refused;
-  logic                                            cal_window_ok_q;
+  logic            [        CMD_W-1:0]                 cmd_bits;
+  logic                                                cmd_refused;
+  logic                                                cal_window_ok_q;
 
-  logic            [APB_DATA_W-1:0]                period_merged;
-  logic            [APB_DATA_W-1:0]                deskew_current;
-  logic            [APB_DATA_W-1:0]                deskew_merged;
-  logic            [CAL_PERIOD_W-1:0]              cal_period_merged;
-  logic            [CAL_SAMPLES_W-1:0]             cal_samples_merged;
-  logic            [OFFSET_W-1:0]                  cal_nom_cmp_merged;
-  logic            [OFFSET_W-1:0]                  cal_nom_drv_merged;
-  logic            [TG_PINS-1:0]                   deskew_valid;
-  logic                                            period_error;
-  logic                                            deskew_error;
-  logic                                            cal_period_error;
-  logic                                            cal_samples_error;
+  logic            [   APB_DATA_W-1:0]                 period_merged;
+  logic            [   APB_DATA_W-1:0]                 deskew_current;
+  logic            [   APB_DATA_W-1:0]                 deskew_merged;
+  logic            [ CAL_PERIOD_W-1:0]                 cal_period_merged;
+  logic            [CAL_SAMPLES_W-1:0]                 cal_samples_merged;
+  logic            [     OFFSET_W-1:0]                 cal_nom_cmp_merged;
+  logic            [     OFFSET_W-1:0]                 cal_nom_drv_merged;
+  logic            [      TG_PINS-1:0]                 deskew_valid;
+  logic                                                period_error;
+  logic                                                deskew_error;
+  logic                                                cal_period_error;
+  logic                                                cal_samples_error;
 
-  logic            [CAL_PERIOD_W-1:0]              cal_period_d;
-  logic            [CAL_PERIOD_W-1:0]              cal_period_q;
-  logic            [CAL_SAMPLES_W-1:0]             cal_samples_d;
-  logic            [CAL_SAMPLES_W-1:0]             cal_samples_q;
-  logic            [OFFSET_W-1:0]                  cal_nom_cmp_d;
-  logic            [OFFSET_W-1:0]                  cal_nom_cmp_q;
-  logic            [OFFSET_W-1:0]                  cal_nom_drv_d;
-  logic            [OFFSET_W-1:0]                  cal_nom_drv_q;
-  logic                                            ref_enable_d;
-  logic                                            ref_enable_q;
+  logic            [ CAL_PERIOD_W-1:0]                 cal_period_d;
+  logic            [ CAL_PERIOD_W-1:0]                 cal_period_q;
+  logic            [CAL_SAMPLES_W-1:0]                 cal_samples_d;
+  logic            [CAL_SAMPLES_W-1:0]                 cal_samples_q;
+  logic            [     OFFSET_W-1:0]                 cal_nom_cmp_d;
+  logic            [     OFFSET_W-1:0]                 cal_nom_cmp_q;
+  logic            [     OFFSET_W-1:0]                 cal_nom_drv_d;
+  logic            [     OFFSET_W-1:0]                 cal_nom_drv_q;
+  logic                                                ref_enable_d;
+  logic                                                ref_enable_q;
 
-  logic                                            counts_clear;
-  logic                                            result_fail;
-  logic            [SEQ_W-1:0]                     vector_count_d;
-  logic            [SEQ_W-1:0]                     vector_count_q;
-  logic            [SEQ_W-1:0]                     result_count_d;
-  logic            [SEQ_W-1:0]                     result_count_q;
-  logic            [SEQ_W-1:0]                     fail_count_d;
-  logic            [SEQ_W-1:0]                     fail_count_q;
-  logic                                            first_fail_valid_d;
-  logic                                            first_fail_valid_q;
-  logic            [TG_PINS-1:0]                   first_fail_mask_d;
-  logic            [TG_PINS-1:0]                   first_fail_mask_q;
-  logic            [SEQ_W-1:0]                     first_fail_vector_d;
-  logic            [SEQ_W-1:0]                     first_fail_vector_q;
+  logic                                                counts_clear;
+  logic                                                result_fail;
+  logic            [        SEQ_W-1:0]                 vector_count_d;
+  logic            [        SEQ_W-1:0]                 vector_count_q;
+  logic            [        SEQ_W-1:0]                 result_count_d;
+  logic            [        SEQ_W-1:0]                 result_count_q;
+  logic            [        SEQ_W-1:0]                 fail_count_d;
+  logic            [        SEQ_W-1:0]                 fail_count_q;
+  logic                                                first_fail_valid_d;
+  logic                                                first_fail_valid_q;
+  logic            [      TG_PINS-1:0]                 first_fail_mask_d;
+  logic            [      TG_PINS-1:0]                 first_fail_mask_q;
+  logic            [        SEQ_W-1:0]                 first_fail_vector_d;
+  logic            [        SEQ_W-1:0]                 first_fail_vector_q;
 
-  logic            [RANKS-1:0]                     rank_req;
-  logic            [RANKS-1:0]                     rank_grant;
-  logic            [ERR_SOURCES-1:0]               source_grant;
-  logic                                            timing_before_rob;
-  tg_error_t                                       err_new;
-  logic                                            err_new_valid;
-  err_record_t                                     err_d;
-  err_record_t                                     err_q;
+  logic            [        RANKS-1:0]                 rank_req;
+  logic            [        RANKS-1:0]                 rank_grant;
+  logic            [  ERR_SOURCES-1:0]                 source_grant;
+  logic                                                timing_before_rob;
+  tg_error_t                                           err_new;
+  logic                                                err_new_valid;
+  err_record_t                                         err_d;
+  err_record_t                                         err_q;
 
-  logic            [IRQ_W-1:0]                     irq_event;
-  logic            [IRQ_W-1:0]                     irq_en_d;
-  logic            [IRQ_W-1:0]                     irq_en_q;
-  logic            [IRQ_W-1:0]                     irq_flags_d;
-  logic            [IRQ_W-1:0]                     irq_flags_q;
-  logic                                            irq_q;
+  logic            [        IRQ_W-1:0]                 irq_event;
+  logic            [        IRQ_W-1:0]                 irq_en_d;
+  logic            [        IRQ_W-1:0]                 irq_en_q;
+  logic            [        IRQ_W-1:0]                 irq_flags_d;
+  logic            [        IRQ_W-1:0]                 irq_flags_q;
+  logic                                                irq_q;
 
-  status_reg_t                                     status_value;
-  err_info_reg_t                                   err_info_value;
-  first_fail_reg_t                                 first_fail_value;
-  logic            [APB_DATA_W-1:0]                timing_mask;
-  logic            [SINGLE_REGS-1:0][APB_DATA_W-1:0] single_value;
-  logic            [SEL_W-1:0][APB_DATA_W-1:0]     read_value;
-  logic            [APB_DATA_W-1:0]                read_data;
+  status_reg_t                                         status_value;
+  err_info_reg_t                                       err_info_value;
+  first_fail_reg_t                                     first_fail_value;
+  logic            [   APB_DATA_W-1:0]                 timing_mask;
+  logic            [  SINGLE_REGS-1:0][APB_DATA_W-1:0] single_value;
+  logic            [        SEL_W-1:0][APB_DATA_W-1:0] read_value;
+  logic            [   APB_DATA_W-1:0]                 read_data;
 
   // ==========================================================================
   // Address decode
@@ -351,10 +349,10 @@ module tmu_tg_regs
   // ==========================================================================
   // Access checks
   // ==========================================================================
-  assign access        = psel_i && penable_i && pready_q;
-  assign strobed_write = pwrite_i && (pstrb_i != '0);
-  assign idle          = (state_i == ST_IDLE);
-  assign cal_busy      = (state_i == ST_CAL_ARMED) || (state_i == ST_CALIBRATING);
+  assign access         = psel_i && penable_i && pready_q;
+  assign strobed_write  = pwrite_i && (pstrb_i != '0);
+  assign idle           = (state_i == ST_IDLE);
+  assign cal_busy       = (state_i == ST_CAL_ARMED) || (state_i == ST_CALIBRATING);
 
   always_comb begin
     for (int lane = 0; lane < STRB_W; lane++) begin
@@ -389,13 +387,13 @@ module tmu_tg_regs
   assign cal_nom_drv_merged = OFFSET_W'(merge(APB_DATA_W'(cal_nom_drv_q), pwdata_i, lanes));
 
   // Range checks
-  assign period_error      = (period_merged < PERIOD_MIN);
-  assign deskew_error      = (deskew_merged[DESKEW_W-1] != deskew_merged[DESKEW_W-2]);
-  assign cal_period_error  = (cal_period_merged < CAL_PERIOD_W'(CAL_PERIOD_MIN));
-  assign cal_samples_error = (cal_samples_merged > CAL_SAMPLES_W'(CAL_SAMPLES_MAX));
+  assign period_error       = (period_merged < PERIOD_MIN);
+  assign deskew_error       = (deskew_merged[DESKEW_W-1] != deskew_merged[DESKEW_W-2]);
+  assign cal_period_error   = (cal_period_merged < CAL_PERIOD_W'(CAL_PERIOD_MIN));
+  assign cal_samples_error  = (cal_samples_merged > CAL_SAMPLES_W'(CAL_SAMPLES_MAX));
 
   // Commands
-  assign cmd_bits = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
+  assign cmd_bits           = pwdata_i[CMD_W-1:0] & {CMD_W{pstrb_i[0]}};
 
   always_comb begin
     cmd_refused = 1'b0;
@@ -412,7 +410,7 @@ module tmu_tg_regs
 
   // A write with no strobe to a mapped address changes nothing and never
   // fails, whatever the register and the state.
-  assign address_error   = (sel_q == '0);
+  assign address_error = (sel_q == '0);
   assign read_only_error = strobed_write && ((sel_q & READ_ONLY) != '0);
   assign busy_error      = (!idle && ((strobed_write && ((sel_q & TABLES) != '0)) ||
                                       (!pwrite_i && sel_q[SEL_TIMING]))) ||
@@ -440,8 +438,8 @@ module tmu_tg_regs
   // ==========================================================================
   // APB response
   // ==========================================================================
-  assign pready_o  = pready_q && (!table_access || table_ready_i[timing_pin]);
-  assign pslverr_o = access && access_error;
+  assign pready_o     = pready_q && (!table_access || table_ready_i[timing_pin]);
+  assign pslverr_o    = access && access_error;
 
   always_comb begin
     prdata_o = '0;
@@ -674,7 +672,7 @@ module tmu_tg_regs
   always_comb begin
     err_new = '0;
     for (int source = 0; source < ERR_SOURCES; source++) begin
-      err_new = err_new | (errors_i[source] & {$bits(tg_error_t){source_grant[source]}});
+      err_new = err_new | (errors_i[source] & {$bits(tg_error_t) {source_grant[source]}});
     end
   end
 
@@ -759,11 +757,11 @@ module tmu_tg_regs
     status_value.level     = fifo_level_i;
     status_value.end_taken = end_taken_i;
 
-    err_info_value       = '0;
-    err_info_value.code  = err_q.code;
-    err_info_value.cause = err_q.cause;
-    err_info_value.pin   = err_q.pin;
-    err_info_value.chan  = err_q.chan;
+    err_info_value         = '0;
+    err_info_value.code    = err_q.code;
+    err_info_value.cause   = err_q.cause;
+    err_info_value.pin     = err_q.pin;
+    err_info_value.chan    = err_q.chan;
 
     first_fail_value       = '0;
     first_fail_value.valid = first_fail_valid_q;
@@ -825,17 +823,17 @@ module tmu_tg_regs
   `TMU_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
   `TMU_ASSERT(a_setup_hold, psel_i && !penable_i |=> $stable({pwrite_i, paddr_i}), clk_i, rst_ni)
   `TMU_ASSERT(a_wait_hold, psel_i && penable_i && !pready_o |=> psel_i && penable_i, clk_i, rst_ni)
-  `TMU_ASSERT(a_wait_hold_request,
-              psel_i && penable_i && !pready_o |=> $stable({pwrite_i, paddr_i, pstrb_i, pwdata_i}),
-              clk_i, rst_ni)
+  `TMU_ASSERT(a_wait_hold_request, psel_i && penable_i && !pready_o |=> $stable
+                                   ({pwrite_i, paddr_i, pstrb_i, pwdata_i}), clk_i, rst_ni)
   `TMU_ASSERT(a_pready_low_in_reset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `TMU_ASSERT(a_slverr_in_access, pslverr_o |-> psel_i && penable_i && pready_o, clk_i, rst_ni)
   `TMU_ASSERT(a_rdata_in_access, (prdata_o != '0) |-> psel_i && penable_i && !pwrite_i, clk_i,
               rst_ni)
 
   // Table handshake
-  `TMU_ASSERT(a_table_hold, table_req_o.valid && !table_ready_i[table_req_o.pin] |=>
-              table_req_o.valid && $stable(table_req_o), clk_i, rst_ni)
+  `TMU_ASSERT(a_table_hold,
+              table_req_o.valid && !table_ready_i[table_req_o.pin] |=> table_req_o.valid && $stable
+              (table_req_o), clk_i, rst_ni)
   `TMU_ASSERT(a_table_idle, table_req_o.valid |-> idle, clk_i, rst_ni)
   `TMU_ASSERT(a_table_no_error, table_req_o.valid |-> !pslverr_o, clk_i, rst_ni)
   `TMU_ASSERT(a_address_held, access |-> (paddr_i == addr_q), clk_i, rst_ni)
@@ -861,25 +859,32 @@ module tmu_tg_regs
 
   // Reports of each source carry the code and pin that the ranking assumes
   `TMU_ASSERT(a_underrun_source,
-              errors_i[SRC_UNDERRUN].valid |-> errors_i[SRC_UNDERRUN].code == ERR_UNDERRUN,
-              clk_i, rst_ni)
+              errors_i[SRC_UNDERRUN].valid |-> errors_i[SRC_UNDERRUN].code == ERR_UNDERRUN, clk_i,
+              rst_ni)
   `TMU_ASSERT(a_abort_source, errors_i[SRC_ABORT].valid |-> errors_i[SRC_ABORT].code == ERR_ABORT,
               clk_i, rst_ni)
-  `TMU_ASSERT(a_rob_source, errors_i[SRC_ROB].valid |->
-              errors_i[SRC_ROB].code == ERR_TIMING && errors_i[SRC_ROB].cause == CAUSE_ROB_FULL &&
-              errors_i[SRC_ROB].pin == '0, clk_i, rst_ni)
+  `TMU_ASSERT(
+      a_rob_source,
+      errors_i[SRC_ROB].valid |-> errors_i[SRC_ROB].code == ERR_TIMING && errors_i[SRC_ROB].cause == CAUSE_ROB_FULL && errors_i[SRC_ROB].pin == '0,
+      clk_i, rst_ni)
 
   for (genvar pin = 0; pin < TG_PINS; pin++) begin : g_source_check
-    `TMU_ASSERT(a_timing_source, errors_i[SRC_TIMING+pin].valid |->
+    `TMU_ASSERT(a_timing_source,
+                errors_i[SRC_TIMING+pin].valid |->
                 errors_i[SRC_TIMING+pin].code == ERR_TIMING &&
-                errors_i[SRC_TIMING+pin].pin == PIN_W'(pin), clk_i, rst_ni)
-    `TMU_ASSERT(a_macro_source, errors_i[SRC_MACRO+pin].valid |->
+                errors_i[SRC_TIMING+pin].pin == PIN_W'(pin),
+                clk_i, rst_ni)
+    `TMU_ASSERT(a_macro_source,
+                errors_i[SRC_MACRO+pin].valid |->
                 errors_i[SRC_MACRO+pin].code == ERR_MACRO &&
-                errors_i[SRC_MACRO+pin].pin == PIN_W'(pin), clk_i, rst_ni)
-    `TMU_ASSERT(a_cal_source, errors_i[SRC_CAL+pin].valid |->
+                errors_i[SRC_MACRO+pin].pin == PIN_W'(pin),
+                clk_i, rst_ni)
+    `TMU_ASSERT(a_cal_source,
+                errors_i[SRC_CAL+pin].valid |->
                 (errors_i[SRC_CAL+pin].code == ERR_CAL_NOT_FOUND ||
                  errors_i[SRC_CAL+pin].code == ERR_CAL_RANGE) &&
-                errors_i[SRC_CAL+pin].pin == PIN_W'(pin), clk_i, rst_ni)
+                errors_i[SRC_CAL+pin].pin == PIN_W'(pin),
+                clk_i, rst_ni)
   end
 
   `TMU_COVER(c_table_wait, table_req_o.valid && !pready_o, clk_i, rst_ni)
@@ -891,9 +896,10 @@ module tmu_tg_regs
   `TMU_COVER(c_abort_with_error, errors_i[SRC_ABORT].valid && !$onehot(rank_req), clk_i, rst_ni)
   `TMU_COVER(c_access_after_reset, access && !$past(pready_q), clk_i, rst_ni)
   `TMU_COVER(c_write_no_strobe, access && pwrite_i && (pstrb_i == '0), clk_i, rst_ni)
-  `TMU_COVER(c_drain_table_refused, access && busy_error && (state_i == ST_DRAINING), clk_i,
-             rst_ni)
-  `TMU_COVER(c_drain_arm_refused, access && pwrite_i && sel_q[SEL_CTRL] && cmd_bits[CMD_ARM]
-             && cmd_refused && (state_i == ST_DRAINING), clk_i, rst_ni)
+  `TMU_COVER(c_drain_table_refused, access && busy_error && (state_i == ST_DRAINING), clk_i, rst_ni)
+  `TMU_COVER(
+      c_drain_arm_refused,
+      access && pwrite_i && sel_q[SEL_CTRL] && cmd_bits[CMD_ARM] && cmd_refused && (state_i == ST_DRAINING),
+      clk_i, rst_ni)
 
 endmodule

@@ -7,31 +7,31 @@
 module tmu_tg_result
   import tmu_tg_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  tg_state_e                                state_i,
-  input  tg_issue_t                                issue_i,
-  input  logic                                     abort_i,
-  input  tg_outcome_t [TG_PINS-1:0][TG_LANES-1:0]  outcome_i,
-  output logic                                     res_valid_o,
-  output tg_result_t                               res_data_o,
-  output logic                                     res_last_o,
-  output logic                                     last_result_o,
-  output tg_error_t                                rob_err_o
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  tg_state_e                               state_i,
+  input  tg_issue_t                               issue_i,
+  input  logic                                    abort_i,
+  input  tg_outcome_t [TG_PINS-1:0][TG_LANES-1:0] outcome_i,
+  output logic                                    res_valid_o,
+  output tg_result_t                              res_data_o,
+  output logic                                    res_last_o,
+  output logic                                    last_result_o,
+  output tg_error_t                               rob_err_o
 );
 
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  localparam int unsigned        CountW     = ROB_W + 1;
+  localparam int unsigned CountW = ROB_W + 1;
 
   // A vector without compares is marked ready in the cycle after ENTRY_LAT,
   // the same point at which a compared vector would see its last outcome.
   // The head is then complete one cycle later, and the result leaves
   // RESULT_LAT cycles after completion.
-  localparam int unsigned        ReadyDelay = ENTRY_LAT + RESULT_LAT - 2;
+  localparam int unsigned ReadyDelay = ENTRY_LAT + RESULT_LAT - 2;
 
-  localparam logic [CountW-1:0]  RobFull    = CountW'(ROB_DEPTH);
+  localparam logic [CountW-1:0] RobFull = CountW'(ROB_DEPTH);
 
   // ==========================================================================
   // Run window
@@ -47,11 +47,11 @@ module tmu_tg_result
   // ==========================================================================
   // Allocation
   // ==========================================================================
-  logic [CountW-1:0]  outstanding_q;
+  logic [ CountW-1:0] outstanding_q;
   logic               run_issue;
   logic               rob_full;
   logic               alloc;
-  logic [ROB_W-1:0]   alloc_index;
+  logic [  ROB_W-1:0] alloc_index;
   logic [TG_PINS-1:0] alloc_compared;
 
   assign run_issue   = issue_i.valid && !issue_i.cal && running;
@@ -91,7 +91,7 @@ module tmu_tg_result
     for (int pin = 0; pin < TG_PINS; pin++) begin
       for (int lane = 0; lane < TG_LANES; lane++) begin
         if (outcome_i[pin][lane].valid && running) begin
-          report[outcome_i[pin][lane].index][pin]      = 1'b1;
+          report[outcome_i[pin][lane].index][pin] = 1'b1;
           report_fail[outcome_i[pin][lane].index][pin] |= outcome_i[pin][lane].fail;
         end
       end
@@ -108,13 +108,13 @@ module tmu_tg_result
   logic [ROB_DEPTH-1:0][TG_PINS-1:0] entry_pending_q;
   logic [ROB_DEPTH-1:0][TG_PINS-1:0] entry_fail_q;
 
-  logic [ROB_W-1:0]                  head_q;
+  logic [    ROB_W-1:0]              head_q;
   logic                              head_complete;
   logic                              pop;
 
   assign head_complete = entry_valid_q[head_q] && entry_ready_q[head_q]
                          && (entry_pending_q[head_q] == '0);
-  assign pop           = head_complete && running && !abort_i;
+  assign pop = head_complete && running && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,12 +173,12 @@ module tmu_tg_result
   // ==========================================================================
   // Result register
   // ==========================================================================
-  logic [RES_SEQ_W-1:0] sent_q;
-  logic                 last_sent_q;
-  logic                 res_valid_q;
-  tg_result_t           res_data_q;
-  logic                 res_last_q;
-  logic                 error_result;
+  logic       [RES_SEQ_W-1:0] sent_q;
+  logic                       last_sent_q;
+  logic                       res_valid_q;
+  tg_result_t                 res_data_q;
+  logic                       res_last_q;
+  logic                       error_result;
 
   // The error result closes a run whose last result has not left
   assign error_result = running && abort_i && !last_sent_q;
@@ -252,7 +252,7 @@ module tmu_tg_result
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [SEQ_W-1:0]     issued_q;
+  logic [    SEQ_W-1:0] issued_q;
   logic [RES_SEQ_W-1:0] results_q;
 
   // Reference counts, kept through the drain for the error result
@@ -275,12 +275,13 @@ module tmu_tg_result
 
   `TMU_ASSERT(a_issue_order, run_issue |-> issue_i.seq == issued_q, clk_i, rst_ni)
   `TMU_ASSERT(a_alloc_free, alloc |-> !entry_valid_q[alloc_index], clk_i, rst_ni)
-  `TMU_ASSERT(a_outstanding, outstanding_q == CountW'($countones(entry_valid_q)),
-              clk_i, rst_ni)
+  `TMU_ASSERT(a_outstanding, outstanding_q == CountW'($countones(entry_valid_q)), clk_i, rst_ni)
   `TMU_ASSERT(a_head_index, pop |-> head_q == sent_q[ROB_W-1:0], clk_i, rst_ni)
   `TMU_ASSERT(a_result_order, res_valid_o |-> res_data_o.seq == results_q, clk_i, rst_ni)
-  `TMU_ASSERT(a_result_per_vector, res_valid_o && res_last_o && !res_data_o.error
-              |-> RES_SEQ_W'(issued_q) == results_q + 1'b1, clk_i, rst_ni)
+  `TMU_ASSERT(
+      a_result_per_vector,
+      res_valid_o && res_last_o && !res_data_o.error |-> RES_SEQ_W'(issued_q) == results_q + 1'b1,
+      clk_i, rst_ni)
   `TMU_ASSERT(a_one_error_result, error_result |=> !error_result, clk_i, rst_ni)
 
   // Corner cases
@@ -291,14 +292,20 @@ module tmu_tg_result
   `TMU_COVER(c_empty_vector_result, pop && (entry_compared_q[head_q] == '0), clk_i, rst_ni)
 
   for (genvar pin = 0; pin < TG_PINS; pin++) begin : g_outcome_check
-    `TMU_ASSERT(a_one_lane_per_entry, running && outcome_i[pin][0].valid
+    `TMU_ASSERT(a_one_lane_per_entry,
+                running && outcome_i[pin][0].valid
                 && outcome_i[pin][1].valid |-> outcome_i[pin][0].index
-                != outcome_i[pin][1].index, clk_i, rst_ni)
+                != outcome_i[pin][1].index,
+                clk_i, rst_ni)
     for (genvar lane = 0; lane < TG_LANES; lane++) begin : g_lane
-      `TMU_ASSERT(a_outcome_outstanding, running && outcome_i[pin][lane].valid
-                  |-> entry_valid_q[outcome_i[pin][lane].index], clk_i, rst_ni)
-      `TMU_ASSERT(a_outcome_once, running && outcome_i[pin][lane].valid
-                  |-> entry_pending_q[outcome_i[pin][lane].index][pin], clk_i, rst_ni)
+      `TMU_ASSERT(
+          a_outcome_outstanding,
+          running && outcome_i[pin][lane].valid |-> entry_valid_q[outcome_i[pin][lane].index],
+          clk_i, rst_ni)
+      `TMU_ASSERT(a_outcome_once,
+                  running && outcome_i[pin][lane].valid
+                  |-> entry_pending_q[outcome_i[pin][lane].index][pin],
+                  clk_i, rst_ni)
     end
   end
 `endif
