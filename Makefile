@@ -99,7 +99,7 @@ TG_SYN_BUILD := $(abspath $(BUILD))/syn_tg
 TG_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
                 WORK_HOME=$(TG_SYN_BUILD) TMU_SRC=$(TG_SYN_BUILD)/src
 
-.PHONY: synth-tg
+.PHONY: synth-tg pnr-tg-block
 synth-tg:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
 	rm -rf $(TG_SYN_BUILD)
@@ -133,3 +133,17 @@ pnr-tg-%:
 # Layout of every unit on ASAP7
 # ----------------------------------------------------------------------------
 include syn/pnr.mk
+
+# Whole timing generator through global route, slacks from its parasitics
+pnr-tg-block:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(TG_PNR_HOME)/block
+	mkdir -p $(TG_PNR_HOME)/block/src
+	cp -r rtl $(TG_PNR_HOME)/block/src/
+	git log -1 --format='%H %s' > $(TG_PNR_HOME)/block/src/commit.txt
+	git status --porcelain -- rtl >> $(TG_PNR_HOME)/block/src/commit.txt
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src \
+	  POST_GLOBAL_ROUTE_TCL=$(abspath syn/tg_grt_corners.tcl) grt \
+	  > $(TG_PNR_HOME)/block/flow.log 2>&1 || { echo "FAIL: flow stopped, see $(TG_PNR_HOME)/block/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py --grt $(TG_PNR_HOME)/block

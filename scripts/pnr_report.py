@@ -117,9 +117,55 @@ def check_unit(run):
     return row
 
 
+def check_grt(run):
+    """Whole block after global route: slacks from global-route parasitics."""
+    stage = next(iter(sorted((run / "reports" / "asap7").glob("*/base"))), None)
+    if stage is None:
+        raise Miss(f"no reports in {run}")
+    path = stage / "5_grt_corners.rpt"
+    parts, name = {}, None
+    for line in read(path).splitlines():
+        if line.startswith("==== "):
+            name = line[5:]
+            parts[name] = []
+        elif name is not None and line.strip():
+            parts[name].append(line.strip())
+    expected = [f"corner {corner}" for corner in CORNERS] + ["abort net", "end"] + \
+        [f"path abort, {corner} {delay}" for corner in CORNERS for delay in ("max", "min")]
+    for name in expected:
+        if name not in parts:
+            raise Miss(f"{path}: no section '{name}'")
+    logs = run / "logs" / stage.relative_to(run / "reports")
+    print(f"cells {metric(logs / '5_1_grt.json', 'globalroute__design__instance__count__stdcell')}")
+    misses = []
+    for corner in CORNERS:
+        found = numbers(parts[f"corner {corner}"], CORNER_KEYS, path)
+        print(f"{corner} setup {found['setup_ws']:+.1f} hold {found['hold_ws']:+.1f} "
+              f"failing {found['setup_fail']:.0f} setup, {found['hold_fail']:.0f} hold")
+        misses += [f"{corner} {kind}" for kind in ("setup", "hold")
+                   if negative(found[f"{kind}_ws"]) or found[f"{kind}_fail"] > 0]
+    print(" ".join(parts["abort net"]))
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            name = f"path abort, {corner} {delay}"
+            slacks = [SLACK.fullmatch(line) for line in parts[name] if "slack" in line]
+            if len(slacks) != 1 or not slacks[0]:
+                raise Miss(f"{path}: no single slack line in '{name}'")
+            print(f"{name}: {float(slacks[0][1]):+.1f}")
+    return misses
+
+
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--grt":
+        try:
+            misses = check_grt(Path(sys.argv[2]))
+        except Miss as error:
+            print(f"FAIL {error}")
+            return 1
+        print("MISS " + ", ".join(misses) if misses else "pass")
+        return 1 if misses else 0
     if len(sys.argv) < 2:
-        sys.exit("usage: pnr_report.py RUN_HOME [UNIT ...]")
+        sys.exit("usage: pnr_report.py RUN_HOME [UNIT ...] | --grt RUN")
     home = Path(sys.argv[1])
     units = sys.argv[2:] or sorted(path.name for path in home.glob("*") if (path / "logs").is_dir())
     if not units:

@@ -1,0 +1,72 @@
+# ============================================================================
+# tg_grt_corners.tcl : slacks of the whole block after global route
+# ============================================================================
+
+# Run by the flow at the end of global route, with global-route parasitics
+# estimated. Writes 5_grt_corners.rpt next to the flow's own reports.
+set grt_path $::env(REPORTS_DIR)/5_grt_corners.rpt
+close [open $grt_path w]
+
+proc grt_line {text} {
+  set channel [open $::env(REPORTS_DIR)/5_grt_corners.rpt a]
+  puts $channel $text
+  close $channel
+}
+
+proc grt_worst {corner delay} {
+  set ends [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1 \
+              -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return "none"
+  }
+  return [sta::format_time [[lindex $ends 0] slack] 1]
+}
+
+proc grt_violators {corner delay} {
+  set ends [find_timing_paths -scenes $corner -path_delay $delay -slack_max 0 \
+              -group_path_count 1000000 -endpoint_path_count 1]
+  return [llength $ends]
+}
+
+# ----------------------------------------------------------------------------
+# Worst slack and failing endpoints
+# ----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  grt_line "==== corner $corner"
+  grt_line "setup_ws   [grt_worst $corner max]"
+  grt_line "hold_ws    [grt_worst $corner min]"
+  grt_line "setup_fail [grt_violators $corner max]"
+  grt_line "hold_fail  [grt_violators $corner min]"
+}
+
+# ----------------------------------------------------------------------------
+# Run abort
+# ----------------------------------------------------------------------------
+# The abort is the net named abort with the most loads, wherever synthesis
+# left its name in the flattened netlist.
+set abort_net  ""
+set abort_pins 0
+foreach net [get_nets -hierarchical *abort*] {
+  set count [llength [get_pins -quiet -of_objects $net]]
+  if {$count > $abort_pins} {
+    set abort_net  $net
+    set abort_pins $count
+  }
+}
+
+grt_line "==== abort net"
+if {$abort_net eq ""} {
+  grt_line "net none"
+} else {
+  grt_line "net [get_full_name $abort_net]"
+  grt_line "pins $abort_pins"
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      grt_line "==== path abort, $corner $delay"
+      report_checks -scenes $corner -path_delay $delay -through $abort_net -digits 1 \
+        -fields {fanout cap slew} -no_line_splits >> $grt_path
+    }
+  }
+}
+
+grt_line "==== end"
