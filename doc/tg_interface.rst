@@ -54,10 +54,10 @@ are in units of T.
 
 ``rst_ni`` is an active-low asynchronous reset, deasserted inside the block
 through a two-stage reset synchronizer. While the block is in reset, PREADY,
-``vec_ready_o`` and ``res_valid_o`` are low, no event is valid, the fixture
-route is normal and ``irq_o`` is low. PREADY is first high after the third
-rising edge of ``clk_i`` that follows the rise of ``rst_ni``, and an access
-phase that starts earlier is extended by wait states. The first access after
+``vec_ready_o``, ``res_valid_o`` and ``trig_o`` are low, no event is valid,
+the fixture route is normal and ``irq_o`` is low. PREADY is first high after
+the third rising edge of ``clk_i`` that follows the rise of ``rst_ni``, and an
+access phase that starts earlier is extended by wait states. The first access after
 that completes normally.
 
 A reset ends any run or calibration without a result. It returns every
@@ -144,6 +144,10 @@ The ports are listed in the following table. Every port belongs to the
      - out
      - 2
      - fixture route: 0 normal, 1 reference fan-out, 2 loopback
+   * - ``trig_o``
+     - out
+     - 1
+     - trigger, high in the start cycle of a vector with TRIG (section 8.3)
    * - ``irq_o``
      - out
      - 1
@@ -244,7 +248,7 @@ The vector word is laid out as in the following table.
    * - 30
      - END, last vector of the pattern
    * - 31
-     - reserved, ignored
+     - TRIG, pulse ``trig_o`` in the vector's start cycle (section 8.3)
 
 5.2 Pin codes
 -------------
@@ -636,10 +640,11 @@ the next-vector time is less than LEAD (section 4.3). If no vector can be
 issued in that cycle, the run ends with an underrun error in cycle i.
 
 After the END vector is issued, no vector is issued until the next arm and
-the block takes no vector. The run ends normally when its last result has left
-and every event has fired. The block is IDLE from the cycle after the later of
-the two. IRQ_FLAGS.DONE reads as set from that first IDLE cycle on, and
-``irq_o`` can follow in the next cycle. The drivers keep their state.
+the block takes no vector. The run ends normally when its last result has
+left, every event has fired and every trigger pulse (section 8.3) has
+appeared. The block is IDLE from the cycle after the last of these.
+IRQ_FLAGS.DONE reads as set from that first IDLE cycle on, and ``irq_o`` can
+follow in the next cycle. The drivers keep their state.
 
 The FIFO is flushed when a run ends, normally or by an abort, and by ABORT in
 ARMED. Vectors offered after the END vector stay with the source, so a change
@@ -696,6 +701,28 @@ three at a spacing of T or more, and at most one older vector whose successor
 has t0 above n - 1. A legal program can still fail the order check, for example
 with P = 1.5 T and offsets 1.4 T and 0 T on one channel in two consecutive
 vectors, which places both events in one cycle.
+
+8.3 Trigger output
+------------------
+
+For every vector with TRIG set that is issued in a run (state RUNNING),
+``trig_o`` is high for exactly one cycle, the cycle n = floor(t0), where t0 is
+the vector's start time of section 4.3. The integer part of t0 is taken as it
+is, with no rounding to the vernier step, no offset and no deskew. ``trig_o``
+is low in every other cycle.
+
+By the issue rule of section 4.3, n = i + LEAD - 1 for a vector issued in
+cycle i. Consecutive vectors are at least T apart, so every TRIG vector has
+its own pulse cycle, and TRIG on consecutive vectors at P = T gives
+consecutive high cycles.
+
+Calibration vectors never pulse, and a vector that is not issued (flushed
+when a run ends or by an abort) does not pulse. After an abort with abort
+cycle a (section 10.2), a pulse in cycle a or earlier appears and a later one
+does not. A run that ends normally is not IDLE before its last pulse has
+appeared (section 7.2). A result leaves at least LEAD cycles after its issue,
+so the last pulse always comes before the last result. A reset clears every
+pending pulse.
 
 9. Compare Returns and Results
 ==============================
@@ -822,8 +849,9 @@ Let e be the cycle in which the error is detected or the ABORT access phase
 completes, and a = e + 1 the abort cycle. No error is detected and no vector
 is issued from cycle a on. The run or calibration ends as follows:
 
-- Events with a fire cycle up to a appear. In cycle a + 1 every pin's E3
-  carries a driver-off event with code 0, and no other event follows.
+- Events with a fire cycle up to a appear, and so do trigger pulses in cycles
+  up to a (section 8.3). In cycle a + 1 every pin's E3 carries a driver-off
+  event with code 0, and no other event or trigger pulse follows.
 - Results leave by the rule of section 9.2 through cycle a. In cycle a + 1 an
   error result leaves with the last flag, SEQ set to RESULT_COUNT modulo
   2^15, both masks zero and ERROR set, unless the last result of the run has

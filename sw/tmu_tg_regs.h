@@ -226,6 +226,7 @@ enum tmu_tg_format {
 #define TMU_TG_VEC_SET_SHIFT            24u
 #define TMU_TG_VEC_SET_MASK             (0x3Fu << 24)
 #define TMU_TG_VEC_END                  (1u << 30)
+#define TMU_TG_VEC_TRIG                 (1u << 31)
 
 enum tmu_tg_pin_code {
   TMU_TG_PIN_D0   = 0,
