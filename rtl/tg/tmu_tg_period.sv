@@ -30,11 +30,13 @@ module tmu_tg_period
 
   // Run end and errors
   input logic pins_idle_i,
+  input logic trig_idle_i,
   input logic last_result_i,
   input logic fatal_i,
 
   // Issue and control
   output tg_issue_t                    issue_o,
+  output logic                         issue_trig_o,
   output logic      [     CYCLE_W-1:0] now_o,
   output tg_state_e                    state_o,
   output logic      [FIFO_LEVEL_W-1:0] fifo_level_o,
@@ -61,6 +63,7 @@ module tmu_tg_period
 
   // Vector as held in the FIFO, with its period less one clock
   typedef struct packed {
+    logic                    trig;
     logic                    last;
     logic [SET_W-1:0]        set;
     pin_code_e [TG_PINS-1:0] codes;
@@ -134,7 +137,7 @@ module tmu_tg_period
   // An ABORT access in the last cycle is reported in the first IDLE cycle,
   // where it is recorded without an abort.
   assign run_done    = running && end_issued_q && (last_result_i || last_seen_q)
-                       && pins_idle_i && !fatal_i;
+                       && pins_idle_i && trig_idle_i && !fatal_i;
   assign cal_done = calibrating && cal_end_q && !fatal_i;
 
   // ==========================================================================
@@ -253,6 +256,7 @@ module tmu_tg_period
 
   // Period lookup
   always_comb begin
+    stage_entry.trig            = stage_vector_q.trig;
     stage_entry.last            = stage_vector_q.last;
     stage_entry.set             = stage_vector_q.set;
     stage_entry.codes           = stage_vector_q.codes;
@@ -320,6 +324,7 @@ module tmu_tg_period
   logic      [       SEQ_W-1:0] seq_q;
   logic                         stall_q;
   logic                         missing_q;
+  logic                         issue_trig_q;
   logic                         cal_last_issued_q;
   logic      [CAL_PERIOD_W-1:0] cal_period_q;
   tg_issue_t                    issue_d;
@@ -391,13 +396,15 @@ module tmu_tg_period
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_q    <= NextLead;
-      issue_q   <= '0;
-      missing_q <= 1'b0;
+      next_q       <= NextLead;
+      issue_q      <= '0;
+      issue_trig_q <= 1'b0;
+      missing_q    <= 1'b0;
     end else begin
-      next_q    <= next_d;
-      issue_q   <= issue_d;
-      missing_q <= run_missing;
+      next_q       <= next_d;
+      issue_q      <= issue_d;
+      issue_trig_q <= issue_run && fifo_out_data.trig;
+      missing_q    <= run_missing;
     end
   end
 
@@ -407,6 +414,8 @@ module tmu_tg_period
     issue_o       = issue_q;
     issue_o.valid = issue_q.valid && !abort;
   end
+
+  assign issue_trig_o = issue_trig_q && !abort;
 
   // Vector number, counted from the arm
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -509,8 +518,7 @@ module tmu_tg_period
   // Fields read by other units only
   logic unused_inputs;
   assign unused_inputs = ^{cal_cfg_i.samples, cal_cfg_i.nom_compare, cal_cfg_i.nom_drive,
-                           cal_cfg_i.ref_enable, vec_data_i.reserved,
-                           stage_vector_q.reserved};
+                           cal_cfg_i.ref_enable};
 
   // ==========================================================================
   // Assertions
@@ -533,6 +541,7 @@ module tmu_tg_period
   `TMU_ASSERT(a_issue_states, issue_o.valid |-> active, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_one_source, !(issue_run && issue_cal), clk_i, rst_ni)
   `TMU_ASSERT(a_issue_window, issue_o.valid |-> issue_lead == CYCLE_W'(LEAD - 1), clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_trig, issue_trig_o |-> issue_o.valid && !issue_o.cal, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_seq, issue_o.valid |=> !issue_o.valid || issue_o.seq == $past(issue_o.seq)
                            + 1'b1, clk_i, rst_ni)
   `TMU_ASSERT(a_next_floor, active |-> next_int >= NextIntW'(LEAD), clk_i, rst_ni)

@@ -202,7 +202,7 @@ package tmu_tg_pkg;
   // Port words
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                    reserved;
+    logic                    trig;
     logic                    last;
     logic [SET_W-1:0]        set;
     pin_code_e [TG_PINS-1:0] codes;

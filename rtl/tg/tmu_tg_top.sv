@@ -42,6 +42,9 @@ module tmu_tg_top
   input  tg_return_t [TG_PINS-1:0][TG_LANES-1:0] return_i,
   output fixture_e                               fixture_o,
 
+  // Trigger
+  output logic trig_o,
+
   // Interrupt
   output logic irq_o
 );
@@ -98,6 +101,8 @@ module tmu_tg_top
 
   // vector path
   tg_issue_t                                                       issue;
+  logic                                                            issue_trig;
+  logic                                                            trig_idle;
   logic           [     TG_PINS-1:0]                               pin_idle;
   tg_outcome_t    [     TG_PINS-1:0][  TG_LANES-1:0]               outcome;
   logic                                                            last_result;
@@ -175,9 +180,11 @@ module tmu_tg_top
     .cal_cfg_i       (cal_cfg),
     .cal_vector_i    (cal_vector),
     .pins_idle_i     (&pin_idle),
+    .trig_idle_i     (trig_idle),
     .last_result_i   (last_result),
     .fatal_i         (fatal),
     .issue_o         (issue),
+    .issue_trig_o    (issue_trig),
     .now_o           (now),
     .state_o         (state),
     .fifo_level_o    (fifo_level),
@@ -189,6 +196,20 @@ module tmu_tg_top
     .cal_done_o      (cal_done),
     .underrun_err_o  (errors[ErrUnderrun]),
     .abort_err_o     (errors[ErrAbort])
+  );
+
+  // ==========================================================================
+  // Trigger output
+  // ==========================================================================
+  tmu_tg_trig u_trig (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .now_i       (now),
+    .issue_i     (issue),
+    .issue_trig_i(issue_trig),
+    .abort_i     (abort),
+    .trig_o      (trig_o),
+    .idle_o      (trig_idle)
   );
 
   // ==========================================================================
@@ -271,6 +292,7 @@ module tmu_tg_top
   `TMU_ASSERT(a_one_start_source, !(cal_start && issue.valid && !issue.cal), clk_i, rst_n)
   `TMU_ASSERT(a_result_in_run, res_valid_o |-> (state == ST_RUNNING || state == ST_DRAINING),
               clk_i, rst_n)
+  `TMU_ASSERT(a_trig_in_run, trig_o |-> state == ST_RUNNING, clk_i, rst_n)
 
   // Resets in each state. These take no disable condition, because the reset
   // is the event they count.

@@ -19,6 +19,7 @@ module tb_tg_period_formal;
   tg_cal_cfg_t    cal_cfg;
   tg_cal_vector_t cal_vector;
   logic           pins_idle;
+  logic           trig_idle;
   logic           last_result;
   logic           fatal;
 
@@ -33,6 +34,7 @@ module tb_tg_period_formal;
     .cal_cfg_i     (cal_cfg),
     .cal_vector_i  (cal_vector),
     .pins_idle_i   (pins_idle),
+    .trig_idle_i   (trig_idle),
     .last_result_i (last_result),
     .fatal_i       (fatal)
   );
@@ -96,6 +98,7 @@ module tb_tg_period_formal;
     cal_cfg     = '0;
     cal_vector  = '0;
     pins_idle   = 1'b1;
+    trig_idle   = 1'b1;
     last_result = 1'b0;
     fatal       = 1'b0;
 
@@ -162,11 +165,13 @@ module tb_tg_period_formal;
       vec_data.codes = '0;
       vec_data.set   = SET_W'($urandom_range(3));
       vec_data.last  = (offered + 1 == run_vectors);
+      vec_data.trig  = ($urandom_range(3) == 0);
 
       // Calibration engine and the rest of the block
       cal_vector.sample = ($urandom_range(3) != 0);
       cal_vector.last   = (cal_issued + 2 >= cal_vectors);
       pins_idle         = ($urandom_range(3) != 0);
+      trig_idle         = ($urandom_range(3) != 0);
       last_result       = u_harness.end_issued_q && ($urandom_range(7) == 0);
       fatal             = u_harness.underrun_err.valid || u_harness.abort_err.valid
                           || (((state == ST_RUNNING) || (state == ST_CALIBRATING))

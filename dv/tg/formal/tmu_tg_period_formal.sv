@@ -17,6 +17,7 @@ module tmu_tg_period_formal
   input tg_cal_cfg_t    cal_cfg_i,
   input tg_cal_vector_t cal_vector_i,
   input logic           pins_idle_i,
+  input logic           trig_idle_i,
   input logic           last_result_i,
   input logic           fatal_i
 );
@@ -30,6 +31,7 @@ module tmu_tg_period_formal
   logic                    vec_ready;
   logic [PERIOD_W-1:0]     period_rd_data;
   tg_issue_t               issue;
+  logic                    issue_trig;
   logic [CYCLE_W-1:0]      now;
   tg_state_e               state;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
@@ -56,9 +58,11 @@ module tmu_tg_period_formal
     .cal_cfg_i        (cal_cfg_i),
     .cal_vector_i     (cal_vector_i),
     .pins_idle_i      (pins_idle_i),
+    .trig_idle_i      (trig_idle_i),
     .last_result_i    (last_result_i),
     .fatal_i          (fatal_i),
     .issue_o          (issue),
+    .issue_trig_o     (issue_trig),
     .now_o            (now),
     .state_o          (state),
     .fifo_level_o     (fifo_level),
@@ -286,6 +290,8 @@ module tmu_tg_period_formal
   logic issue_time;
   logic issue_window;
   logic issue_after_end;
+  logic issue_trig_run;
+  logic run_end_idle;
   logic drain_exact;
 
   // One source per cycle, and none in the abort cycle
@@ -300,6 +306,11 @@ module tmu_tg_period_formal
   // Nothing after the END vector or the last calibration vector
   assign issue_after_end = !(run_issue && end_issued_q) && !(cal_issue && cal_last_q);
 
+  // A trigger only on an issued run vector, and no run end before the
+  // pins and the trigger output are idle
+  assign issue_trig_run = !issue_trig || (issue.valid && !issue.cal);
+  assign run_end_idle   = !run_done || (pins_idle_i && trig_idle_i);
+
   // DRAINING for exactly RETURN_LAT cycles after the abort cycle
   assign drain_exact = ((state == ST_DRAINING) == ((drain_age_q != '0)
                        && (drain_age_q <= DRAIN_W'(RETURN_LAT))))
@@ -311,6 +322,8 @@ module tmu_tg_period_formal
   a_issue_window : assert property (@(posedge clk_i) !rst_ni || issue_window);
   a_issue_seq : assert property (@(posedge clk_i) !rst_ni || !issue.valid || (issue.seq == seq_q));
   a_issue_after_end : assert property (@(posedge clk_i) !rst_ni || issue_after_end);
+  a_issue_trig_run : assert property (@(posedge clk_i) !rst_ni || issue_trig_run);
+  a_run_end_idle : assert property (@(posedge clk_i) !rst_ni || run_end_idle);
   a_drain_exact : assert property (@(posedge clk_i) !rst_ni || drain_exact);
 
   a_lemma_seq : assert property (@(posedge clk_i) !rst_ni || lemma_seq);
@@ -337,6 +350,8 @@ module tmu_tg_period_formal
   `TMU_ASSERT(a_issue_seq, issue.valid |-> issue.seq == seq_q, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_after_end, end_issued_q |-> !run_issue, clk_i, rst_ni)
   `TMU_ASSERT(a_issue_after_cal_end, cal_last_q |-> !cal_issue, clk_i, rst_ni)
+  `TMU_ASSERT(a_issue_trig_run, issue_trig |-> issue.valid && !issue.cal, clk_i, rst_ni)
+  `TMU_ASSERT(a_run_end_idle, run_done |-> pins_idle_i && trig_idle_i, clk_i, rst_ni)
   `TMU_ASSERT(a_drain_start, abort |=> state == ST_DRAINING, clk_i, rst_ni)
   `TMU_ASSERT(a_drain_end, abort |-> ##(RETURN_LAT + 1) state == ST_IDLE, clk_i, rst_ni)
   `TMU_ASSERT(a_drain_exact, drain_exact, clk_i, rst_ni)

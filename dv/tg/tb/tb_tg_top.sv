@@ -44,6 +44,7 @@ module tb_tg_top;
     tg_event_t                                   ref_event;
     tg_return_t [     TG_PINS-1:0][TG_LANES-1:0] returns;
     fixture_e                                    fixture;
+    logic                                        trig;
     logic                                        irq;
 
     tmu_tg_top u_dut (
@@ -70,6 +71,7 @@ module tb_tg_top;
         .ref_event_o(ref_event),
         .return_i   (returns),
         .fixture_o  (fixture),
+        .trig_o     (trig),
         .irq_o      (irq)
     );
 
