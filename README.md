@@ -224,6 +224,8 @@ testbench models it together with the device.
 - Input FIFO of 16 vectors with prefill while armed, start by APB or by
   `start_i` for all instances of a chip in one clock, underrun, end-of-pattern
   and abort with a drain of the return latency
+- Trigger output `trig_o`, high for one clock in the start cycle of every
+  vector with its TRIG bit set
 - Deskew calibration of every channel by binary search over 1,024 steps with
   a majority of 16 to 256 samples per step, all pins in parallel, with the
   reference channel in one instance and a common start for all instances
