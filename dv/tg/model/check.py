@@ -15,7 +15,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tg_case import FormatError, parse_case, parse_log  # noqa: E402
-from tg_model import ModelError, predict  # noqa: E402
+from tg_model import TRIG_HIGH, ModelError, predict  # noqa: E402
 
 SHOWN = 20
 PERIOD_FS = 2_777_778
@@ -121,6 +121,8 @@ def check(case, log):
         compare_keyed("ref", instance, prediction.ref, log.of("ref", instance), 1, diffs)
         compare_keyed("res", instance, prediction.res, log.of("res", instance), 1, diffs,
                       hex_fields=(0,))
+        compare_keyed("trig", instance, prediction.trig,
+                      [(cycle, TRIG_HIGH) for (cycle,) in log.of("trig", instance)], 1, diffs)
         compare_keyed("fix", instance, prediction.fix, log.of("fix", instance), 1, diffs)
         compare_keyed("irq", instance, prediction.irq, log.of("irq", instance), 1, diffs)
         compare_apb(instance, prediction,

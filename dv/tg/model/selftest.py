@@ -269,6 +269,37 @@ def test_reset():
     assert out.fix == [(0, 0)]
 
 
+def test_trigger():
+    trig = 1 << 31
+    last = 1 << 30
+    keep = codes([KEEP] * 8)
+
+    # P = 1.5 T: pulses in the cycle of the integer part of t0
+    words = [keep | trig] * 5 + [keep | trig | last]
+    _, log, instance, out = run_pattern([0] * 6, 0x18000, words)
+    s = start_cycle(log)
+    assert out.trig == [(s + cycle, "high") for cycle in (6, 7, 9, 10, 12, 13)], out.trig
+    assert [cycle + LEAD - 1 for cycle, _, _ in instance.issued] == [c for c, _ in out.trig]
+
+    # P = 2 T - 2^-16 T: t0 just below a cycle boundary, truncated and never rounded up
+    words = [keep | trig, keep, keep | trig, keep | trig | last]
+    _, log, _, out = run_pattern([0] * 6, 0x1FFFF, words)
+    s = start_cycle(log)
+    assert out.trig == [(s + 6, "high"), (s + 9, "high"), (s + 11, "high")], out.trig
+
+    # ABORT at P = T: pulses up to the abort cycle a, none after it
+    words = [keep | trig] * 40 + [keep | trig | last]
+    apbs = timing_set(0, [0] * 6) + [write(5, 0x400, 0x10000), write(5, 0x04, 1),
+                                    write(600, 0x04, 2), write(620, 0x04, 4)]
+    case, log = scenario(apbs, [(0, word) for word in words], 800)
+    instance, out = simulate(case, log)
+    s = start_cycle(log)
+    a = log.apb[-1].cycle + 1
+    issued = [cycle for cycle, _, _ in instance.issued]
+    assert issued == list(range(s + 1, a)), (s, a, issued)
+    assert out.trig == [(cycle, "high") for cycle in range(s + LEAD, a + 1)], out.trig
+
+
 # ----------------------------------------------------------------------------
 # Calibration
 # ----------------------------------------------------------------------------
@@ -360,7 +391,7 @@ def quiet_check(case_path, log_path):
 def test_round_trip():
     def responder(pin, lane, cycle, code):
         return (0, 1, 0)
-    words = [codes([D1, CL, CH, CM, MASK, KEEP, D0, 7])] * 3 + [codes([CL] * 8) | 1 << 30]
+    words = [codes([D1, CL, CH, CM, MASK, KEEP, D0, 7])] * 3 + [codes([CL] * 8) | 3 << 30]
     case, log, _, out = run_pattern([0, 0x20, 0x40, 0x60, 0x80, 0xA0], 0x10000, words,
                                     responder=responder)
     with tempfile.TemporaryDirectory() as folder:
@@ -374,6 +405,7 @@ def test_round_trip():
         lines += [f"take 0 {c} {w:x}" for c, w in out.take]
         lines += [f"ev 0 {c} {p} {ch} {k} {a}" for c, p, ch, k, a in out.ev]
         lines += [f"res 0 {c} {w:x} {last}" for c, w, last in out.res]
+        lines += [f"trig 0 {c}" for c, _ in out.trig]
         lines += [f"fix 0 {c} {v}" for c, v in out.fix] + ["fix 1 0 0", "irq 1 0 0"]
         lines += [f"irq 0 {c} {v}" for c, v in out.irq]
         for c, p, ch, k, _ in out.ev:
@@ -396,6 +428,13 @@ def test_round_trip():
             handle.write("\n".join(failing) + "\n")
         assert quiet_check(case_path, log_path) == 1
 
+        assert len(out.trig) == 1
+        for failing in ([line for line in passing if not line.startswith("trig 0")],
+                        passing[:-1] + ["trig 0 20", passing[-1]]):
+            with open(log_path, "w", encoding="ascii") as handle:
+                handle.write("\n".join(failing) + "\n")
+            assert quiet_check(case_path, log_path) == 1, "missing or extra trigger pulse"
+
         with open(log_path, "w", encoding="ascii") as handle:
             handle.write("\n".join(lines) + "\n")
         assert quiet_check(case_path, log_path) == 2, "no end line"
@@ -406,7 +445,7 @@ def test_round_trip():
 
 TESTS = [test_rounding, test_issue_rule, test_results_rule, test_queue, test_lead_and_issue,
          test_order_error, test_underrun_and_drain, test_result_cycles, test_window_and_glitch,
-         test_reset, test_search, test_calibration, test_round_trip]
+         test_reset, test_trigger, test_search, test_calibration, test_round_trip]
 
 
 def main():

@@ -224,6 +224,7 @@ class Log:
     ev     [(instance, cycle, pin, channel, code, action)]
     ref    [(instance, cycle, code, action)]
     res    [(instance, cycle, word, last)]
+    trig   [(instance, cycle)]
     fix    [(instance, cycle, value)]
     irq    [(instance, cycle, value)]
     edge   [(instance, pin, channel, fs)], pin -1 for the reference channel
@@ -238,6 +239,7 @@ class Log:
     ev: list = field(default_factory=list)
     ref: list = field(default_factory=list)
     res: list = field(default_factory=list)
+    trig: list = field(default_factory=list)
     fix: list = field(default_factory=list)
     irq: list = field(default_factory=list)
     edge: list = field(default_factory=list)
@@ -251,7 +253,7 @@ class Log:
 
 _LOG_ARITY = {
     "take": 3, "start": 1, "rst": 3, "ret": 7, "ev": 6, "ref": 4,
-    "res": 4, "fix": 3, "irq": 3, "edge": 4, "end": 1,
+    "res": 4, "trig": 2, "fix": 3, "irq": 3, "edge": 4, "end": 1,
 }
 
 

@@ -42,6 +42,7 @@ ERR_UNDERRUN, ERR_TIMING, ERR_MACRO, ERR_ABORT, ERR_CAL_NOT_FOUND, ERR_CAL_RANGE
 CAUSE_PAST, CAUSE_ORDER, CAUSE_FULL, CAUSE_WINDOW, CAUSE_ROB_FULL = range(5)
 CAUSE_UNEXPECTED, CAUSE_MISSING = 0, 1
 NO_VECTOR = 0xFFFF_FFFF
+TRIG_HIGH = "high"
 
 IRQ_DONE = 0
 IRQ_CAL_DONE = 5
@@ -243,6 +244,7 @@ class Prediction:
     ev: list = field(default_factory=list)
     ref: list = field(default_factory=list)
     res: list = field(default_factory=list)
+    trig: list = field(default_factory=list)
     fix: list = field(default_factory=list)
     irq: list = field(default_factory=list)
     apb: list = field(default_factory=list)
@@ -410,6 +412,7 @@ class Instance:
         self.queues = [[EventQueue() for _ in range(CHANNELS)] for _ in range(PINS)]
         self.fire = defaultdict(list)
         self.ref_fire = {}
+        self.trig_fire = set()
         self.max_fire = -1
         self.due = defaultdict(dict)
         self.entries = {}
@@ -487,6 +490,9 @@ class Instance:
         ref = self.ref_fire.pop(c, None)
         if ref is not None:
             self.out.ref.append((c,) + ref)
+        if c in self.trig_fire:
+            self.trig_fire.discard(c)
+            self.out.trig.append((c, TRIG_HIGH))
         ready = (state in (ARMED, RUNNING) and len(self.fifo) < FIFO_DEPTH
                  and not self.end_taken)
         irq_next = 1 if self.flags & self.irq_en else 0
@@ -562,6 +568,7 @@ class Instance:
             del self.fire[cycle]
         for cycle in [cycle for cycle in self.ref_fire if cycle > a]:
             del self.ref_fire[cycle]
+        self.trig_fire = {cycle for cycle in self.trig_fire if cycle <= a}
         for cycle in [cycle for cycle in self.fixture_at if cycle > a]:
             del self.fixture_at[cycle]
         self.fire[a + 1] = [(pin, E3, 0, ACT_OFF) for pin in range(PINS)]
@@ -907,6 +914,8 @@ class Instance:
         if len(run.rob) >= ROB_DEPTH:
             errors.append((ERR_TIMING, 0, 0, CAUSE_ROB_FULL, seq))
         last = bool(word >> 30 & 1)
+        if word >> 31 & 1:
+            self.trigger(t0)
         events, compared = self.vector_events(word, t0)
         entry = RobEntry(seq=seq, compared=compared, last=last)
         if compared:
@@ -917,6 +926,14 @@ class Instance:
         self.entries[c + ENTRY_LAT] = ("run", seq, entry, events)
         if last:
             run.end_issued = True
+
+    def trigger(self, t0):
+        """Pulse of a TRIG vector in the cycle of the integer part of its t0."""
+        pulse = t0 >> FRAC
+        if pulse in self.trig_fire:
+            raise ModelError(f"two trigger pulses in cycle {pulse}")
+        self.trig_fire.add(pulse)
+        self.max_fire = max(self.max_fire, pulse)
 
     def enter(self, c, entry, errors):
         kind, seq, owner, events = entry
