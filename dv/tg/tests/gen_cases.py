@@ -102,11 +102,11 @@ def timing_addr(pin, tset, word):
     return TIMING + 0x800 * pin + 0x20 * tset + 4 * word
 
 
-def vector_word(codes, tset, end=False):
+def vector_word(codes, tset, end=False, trig=False):
     word = 0
     for pin, code in enumerate(codes):
         word |= (code & 7) << (3 * pin)
-    return word | (tset << 24) | (int(end) << 30)
+    return word | (tset << 24) | (int(end) << 30) | (int(trig) << 31)
 
 
 def seeded_rng(name):
@@ -360,10 +360,11 @@ class Case:
         self.write(inst, deskew_addr(pin, chan), value)
         self.tables[inst].deskew[(pin, chan)] = value
 
-    def arm(self, inst, vectors, at=None, offer=0):
+    def arm(self, inst, vectors, at=None, offer=0, trig=()):
+        """ARM, then offer the vectors; trig lists the indices of the vectors with TRIG."""
         self.write(inst, CTRL, ARM, at=at)
-        for tset, codes, end in vectors:
-            self.vec(inst, vector_word(codes, tset, end), at=offer)
+        for index, (tset, codes, end) in enumerate(vectors):
+            self.vec(inst, vector_word(codes, tset, end, index in trig), at=offer)
 
     def start_by_write(self, inst, gap=12):
         """START through CTRL once the FIFO has had time to fill."""
@@ -1958,6 +1959,342 @@ def case_channel_idle_long():
     return case
 
 CASES += [case_cal_drive_outcomes, case_channel_idle_long]
+
+
+# ============================================================================
+# Trigger output
+# ============================================================================
+def trig_pulses(tracker, trig):
+    """Pulse cycle of each TRIG vector of a run, the integer part of its t0."""
+    return {index: tracker.vectors[index]["t0"] >> 16 for index in sorted(trig)
+            if index < len(tracker.vectors)}
+
+
+def issue_of(tracker, index):
+    return tracker.vectors[index]["issue"]
+
+
+def abort_in(case, inst, cycle):
+    """ABORT whose abort cycle is the given cycle, one cycle after the access phase."""
+    case.exact(inst, cycle - 2)
+    case.write(inst, CTRL, ABORT, at=cycle - 2)
+
+
+def require(case, condition, text):
+    if not condition:
+        raise ValueError(f"{case.name}: {text}")
+
+
+def trig_program(case, inst, window=False):
+    """Set 0 at 8 T with compares from 2.5 T, set 1 at P = T."""
+    case.program_set(inst, 0, uniform_set(STD_PERIOD, STD_OFFSETS, NRZ, window))
+    case.program_set(inst, 1, uniform_set(ONE, [20, 60, 100, 10, 120, 200], SBC, window))
+
+
+def case_trig_period_t():
+    case = Case("tg_trig_period_t", ["TRIG at P = T: the first vector, a block of consecutive vectors, every other "
+                                     "vector and single vectors on instance 0,",
+                                     "every vector from the first to the END vector on instance 1."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_period_t")
+    trigs = [{0} | set(range(10, 30)) | set(range(40, 60, 2)) | {70, 73, 78}, set(range(80))]
+    every = []
+    for inst in (0, 1):
+        compare_program(case, inst, window=bool(inst))
+        vectors = [(0, random_codes(rng, roles), index == 79) for index in range(80)]
+        case.arm(inst, vectors, trig=trigs[inst])
+        every.append(vectors)
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    start = start_together(case, [0, 1])
+    for inst in (0, 1):
+        tracker = case.plan(inst, start, every[inst])
+        pulses = trig_pulses(tracker, trigs[inst])
+        require(case, pulses[0] == start + LEAD, "first pulse not at s + LEAD")
+        require(case, all(pulses[index + 1] == pulses[index] + 1 for index in range(10, 29)),
+                "consecutive TRIG vectors do not pulse in consecutive cycles")
+        case.run_done(inst, tracker)
+        case.readback(inst, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_period_1_5t():
+    case = Case("tg_trig_period_1_5t", ["TRIG on every vector at P = 1.5 T, so t0 alternates between whole and half "
+                                        "cycles (instance 0);",
+                                        "random TRIG over sets at 1.5 T, 1.25 T and T + 2^-16 T (instance 1)."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_period_1_5t")
+    offsets = [0, 100, 200, 30, 150, 300]
+    case.program_set(0, 0, uniform_set(period_reg(Fraction(3, 2)), offsets, SBC))
+    case.program_set(1, 0, uniform_set(period_reg(Fraction(3, 2)), offsets, RZ, window=True))
+    case.program_set(1, 1, uniform_set(period_reg(Fraction(5, 4)), [0, 80, 160, 20, 100, 250], NRZ))
+    case.program_set(1, 2, uniform_set(ONE + 1, [0, 60, 120, 10, 90, 200], SBC))
+    count = 60
+    first = greedy_vectors(case, 0, rng, count, [0], roles)
+    second = greedy_vectors(case, 1, rng, count, [0, 1, 2], roles)
+    trigs = [set(range(count)), {index for index in range(count) if rng.random() < 0.5} | {0}]
+    case.arm(0, first, trig=trigs[0])
+    case.arm(1, second, trig=trigs[1])
+    for inst in (0, 1):
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    start = start_together(case, [0, 1])
+    for inst, vectors in ((0, first), (1, second)):
+        tracker = case.plan(inst, start, vectors)
+        pulses = trig_pulses(tracker, trigs[inst])
+        if inst == 0:
+            steps_between = {pulses[index + 1] - pulses[index] for index in range(count - 1)}
+            require(case, steps_between == {1, 2}, "pulses at 1.5 T are not 1 and 2 cycles apart")
+        case.run_done(inst, tracker)
+        case.readback(inst, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_first_last():
+    case = Case("tg_trig_first_last", ["TRIG on the first vector and on an END vector without events (instance 0);",
+                                       "a run of one END vector with TRIG, then TRIG on an END vector with a late "
+                                       "strobe (instance 1)."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_first_last")
+    for inst in (0, 1):
+        trig_program(case, inst)
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    first = [(1, random_codes(rng, roles), False) for _ in range(23)] + [(1, all_pins(KEEP), True)]
+    single = [(1, [D1, D0, D1, D0, CH, CL, CM, CH], True)]
+    case.arm(0, first, trig={0, 23})
+    case.arm(1, single, trig={0})
+    start = start_together(case, [0, 1])
+    for inst, vectors in ((0, first), (1, single)):
+        tracker = case.plan(inst, start, vectors)
+        pulses = trig_pulses(tracker, {0, len(vectors) - 1})
+        require(case, pulses[0] == start + LEAD, "first pulse not at s + LEAD")
+        case.run_done(inst, tracker)
+        case.readback(inst, at=tracker.end() + 10)
+    late = [(1, random_codes(rng, roles), False) for _ in range(9)] + [(0, all_pins(CH), True)]
+    case.arm(1, late, trig={9})
+    case.start_by_write(1)
+    tracker = case.plan(1, case.busy[1], late)
+    case.readback(1, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_period_max():
+    case = Case("tg_trig_period_max", ["TRIG on seventeen vectors at the largest period, where t0 falls just below a "
+                                       "cycle boundary and passes 2^20,",
+                                       "then on every other vector at 1.25 T and on the END vector."])
+    case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), steps(6)], SBC,
+                                       window=True))
+    case.program_set(0, 1, uniform_set(period_reg(Fraction(5, 4)), [0, 60, 120, 30, 150, 300], RZ))
+    codes = [[(D0, D1)[(index + pin) % 2] if pin < 4 else (CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
+             for index in range(30)]
+    vectors = [(0, codes[index], False) for index in range(17)]
+    vectors += [(1, codes[index], index == 29) for index in range(17, 30)]
+    trig = set(range(17)) | set(range(17, 30, 2)) | {29}
+    case.arm(0, vectors, trig=trig)
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, vectors)
+    for index in range(1, 17):
+        fraction = tracker.vectors[index]["t0"] & 0xFFFF
+        require(case, fraction + (1 << 7) >= 1 << 16, f"t0 of vector {index} would not round up to the next cycle")
+    require(case, trig_pulses(tracker, trig)[16] >= 1 << 20, "the pulses do not pass cycle 2^20")
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_abort_before_t0():
+    case = Case("tg_trig_abort_before_t0", ["Aborts between the issue and the t0 of a TRIG vector, so its pulse is cut: "
+                                            "abort cycle one cycle after the issue at 8 T (instance 0)",
+                                            "and one cycle before the pulse at P = T (instance 1), then an underrun "
+                                            "that cuts the pulses of the last three vectors (instance 0)."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_abort_before_t0")
+    for inst in (0, 1):
+        trig_program(case, inst)
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    slow = [(0, random_codes(rng, roles), index == 11) for index in range(12)]
+    fast = [(1, random_codes(rng, roles), index == 39) for index in range(40)]
+    slow_trig = set(range(12))
+    fast_trig = {5, 6, 7, 10, 20}
+    case.arm(0, slow, trig=slow_trig)
+    case.arm(1, fast, trig=fast_trig)
+    start = start_together(case, [0, 1])
+
+    tracker = case.plan(0, start, slow)
+    pulses = trig_pulses(tracker, slow_trig)
+    abort = issue_of(tracker, 3) + 1
+    require(case, pulses[2] <= abort < pulses[3], "abort not between the issue and the pulse of vector 3")
+    abort_in(case, 0, abort)
+    case.readback(0, at=abort + 20)
+
+    tracker = case.plan(1, start, fast)
+    pulses = trig_pulses(tracker, fast_trig)
+    abort = pulses[7] - 1
+    require(case, issue_of(tracker, 10) < abort < pulses[7], "abort not between the issues and the pulses")
+    require(case, pulses[6] == abort, "vector 6 does not pulse in the abort cycle")
+    abort_in(case, 1, abort)
+    case.readback(1, at=abort + 20)
+
+    case.driver[0] = [False] * PINS
+    tail = [(1, random_codes(rng, roles), False) for _ in range(20)]
+    case.arm(0, tail, trig=set(range(14, 20)))
+    case.start_by_write(0)
+    case.readback(0, at=case.busy[0] + 60)
+    return case
+
+
+def case_trig_abort_after_pulse():
+    case = Case("tg_trig_abort_after_pulse", ["Aborts with the pulse cycle at or before the abort cycle: the pulse in "
+                                              "the abort cycle itself at 8 T (instance 0),",
+                                              "and TRIG on every vector at P = T with the abort in mid-run (instance "
+                                              "1)."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_abort_after_pulse")
+    for inst in (0, 1):
+        trig_program(case, inst, window=bool(inst))
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    slow = [(0, random_codes(rng, roles), index == 11) for index in range(12)]
+    fast = [(1, random_codes(rng, roles), index == 59) for index in range(60)]
+    slow_trig = set(range(6))
+    fast_trig = set(range(60))
+    case.arm(0, slow, trig=slow_trig)
+    case.arm(1, fast, trig=fast_trig)
+    start = start_together(case, [0, 1])
+
+    tracker = case.plan(0, start, slow)
+    abort = trig_pulses(tracker, slow_trig)[3]
+    require(case, issue_of(tracker, 4) > abort, "vector 4 issues before the abort")
+    abort_in(case, 0, abort)
+    case.readback(0, at=abort + 20)
+
+    tracker = case.plan(1, start, fast)
+    abort = start + 40
+    pulses = trig_pulses(tracker, fast_trig)
+    require(case, pulses[34] == abort and issue_of(tracker, 38) < abort, "abort not between pulses at P = T")
+    abort_in(case, 1, abort)
+    case.readback(1, at=abort + 20)
+
+    # A second run of instance 0 with its last pulse one cycle before the abort
+    case.driver[0] = [False] * PINS
+    again = [(1, random_codes(rng, roles), index == 29) for index in range(30)]
+    case.arm(0, again, trig={0, 1, 2, 8})
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, again)
+    abort = trig_pulses(tracker, {8})[8] + 1
+    abort_in(case, 0, abort)
+    case.readback(0, at=abort + 20)
+    return case
+
+
+def case_trig_reset():
+    case = Case("tg_trig_reset", ["A reset between the issue and the pulse of a TRIG vector at 8 T (instance 0), and "
+                                  "a reset in a pulse cycle at P = T (instance 1),",
+                                  "each followed by an access in the first cycle after the reset and a run with "
+                                  "TRIG."])
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_reset")
+    for inst in (0, 1):
+        trig_program(case, inst)
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    slow = [(0, random_codes(rng, roles), index == 9) for index in range(10)]
+    fast = [(1, random_codes(rng, roles), index == 39) for index in range(40)]
+    case.arm(0, slow, trig=set(range(10)))
+    case.arm(1, fast, trig=set(range(40)))
+    start = start_together(case, [0, 1])
+
+    resets = []
+    tracker = case.plan(0, start, slow)
+    pulses = trig_pulses(tracker, range(10))
+    resets.append((0, pulses[3] - 2, 3))
+    require(case, issue_of(tracker, 3) < pulses[3] - 2, "reset not after the issue of vector 3")
+    tracker = case.plan(1, start, fast)
+    resets.append((1, trig_pulses(tracker, range(40))[14], 2))
+    for inst, cycle, length in resets:
+        case.reset(inst, cycle, length)
+        case.read(inst, STATUS, at=cycle + length)
+        case.read(inst, VECTOR_COUNT)
+        case.driver[inst] = [False] * PINS
+        again = [(1, random_codes(rng, roles), index == 19) for index in range(20)]
+        case.arm(inst, again, trig=set(range(0, 20, 3)) | {19})
+        case.start_by_write(inst)
+        tracker = case.plan(inst, case.busy[inst], again)
+        case.readback(inst, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_calibration():
+    case = Case("tg_trig_calibration", ["No pulse in a calibration: a run with TRIG on its END vector, a calibration "
+                                        "of both instances with TRIG vectors offered",
+                                        "meanwhile, instance 1 aborted in its calibration and running with TRIG "
+                                        "while instance 0 calibrates, then a TRIG run of instance 0."],
+                seed=41, jitter=2000)
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_trig_calibration")
+    for inst in (0, 1):
+        random_skews(case, inst, rng)
+        trig_program(case, inst)
+        constant_devices(case, inst, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    before = [(1, random_codes(rng, roles), index == 15) for index in range(16)]
+    case.arm(0, before, trig={0, 15})
+    start = start_together(case, [0])
+    tracker = case.plan(0, start, before)
+    case.run_done(0, tracker)
+
+    period, samples = 12, 0
+    for inst in (0, 1):
+        case.cal_setup(inst, period, samples, 0x0540, 0x0680, ref=inst == 0, at=tracker.end() + 10)
+    begin = start_together(case, [0, 1], gap=8)
+    end = begin + 1 + Case.cal_length(period, samples) + 1
+    after = [(1, random_codes(rng, roles), index == 29) for index in range(30)]
+    for index, (tset, codes, last) in enumerate(after):
+        case.vec(0, vector_word(codes, tset, last, index % 2 == 0), at=begin + 100)
+
+    abort = begin + 3000
+    abort_in(case, 1, abort)
+    case.cal_readback(1, at=abort + 20)
+    case.driver[1] = [False] * PINS
+    other = [(1, random_codes(rng, roles), index == 39) for index in range(40)]
+    case.arm(1, other, trig=set(range(0, 40, 3)) | {39})
+    case.start_by_write(1)
+    tracker = case.plan(1, case.busy[1], other)
+    require(case, tracker.end() + 100 < end, "the run of instance 1 does not end inside the calibration")
+    case.readback(1, at=tracker.end() + 10)
+
+    case.cal_readback(0, at=end + 10)
+    case.driver[0] = [False] * PINS
+    case.write(0, CTRL, ARM)
+    case.start_by_write(0)
+    tracker = case.plan(0, case.busy[0], after)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+
+def case_trig_random():
+    case = Case("tg_trig_random", ["Random TRIG bits on random programs over all 64 timing sets with random offsets "
+                                   "and deskews,", "random periods from T to 6 T (instance 0) and every period T "
+                                   "(instance 1)."])
+    rng = seeded_rng("tg_trig_random")
+    periods = [lambda tset: int(rng.integers(ONE, 6 * ONE)), lambda tset: ONE]
+    roles_of = [["any"] * PINS, ["drive"] * 4 + ["compare"] * 4]
+    every = []
+    for inst in (0, 1):
+        random_program(case, inst, rng, periods[inst])
+        vectors = greedy_vectors(case, inst, rng, 500, range(SETS), roles_of[inst])
+        share = (0.3, 0.6)[inst]
+        case.arm(inst, vectors, trig={index for index in range(len(vectors)) if rng.random() < share})
+        every.append(vectors)
+        constant_devices(case, inst, {pin: int(rng.integers(0, 3)) for pin in range(PINS)})
+    start = start_together(case, [0, 1])
+    for inst in (0, 1):
+        tracker = case.plan(inst, start, every[inst])
+        case.run_done(inst, tracker)
+        case.readback(inst, at=tracker.end() + 10)
+    return case
+
+
+CASES += [case_trig_period_t, case_trig_period_1_5t, case_trig_first_last, case_trig_period_max,
+          case_trig_abort_before_t0, case_trig_abort_after_pulse, case_trig_reset, case_trig_calibration,
+          case_trig_random]
+
 
 def main():
     parser = argparse.ArgumentParser(description="Write the timing generator case files.")
