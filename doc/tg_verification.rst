@@ -77,6 +77,9 @@ predicts the DUT outputs listed in the following table.
    * - ``res`` lines
      - result word, last flag and cycle R_v of every issued vector, and the
        error result of an aborted run
+   * - ``trig`` lines
+     - the cycle floor(t0) of every vector with TRIG issued in a run, except
+       a cycle after the abort cycle or in reset
    * - ``fix`` and ``irq`` lines
      - value in cycle 0 and every change
    * - ``apb`` lines
@@ -158,7 +161,7 @@ enabled. Its files are listed in the following table.
    * - ``dv/tg/tb/tb_tg_macro.sv``
      - verniers, drivers, device, fixture and comparators of one instance
    * - ``dv/tg/tb/tb_tg_monitor.sv``
-     - result, fixture and interrupt log of one instance
+     - result, trigger, fixture and interrupt log of one instance
    * - ``dv/tg/tb/tb_tg.f``
      - file list of the testbench
    * - ``dv/tg/run_cases.py``
@@ -184,8 +187,8 @@ actions within cycle n are listed in the following table.
      - ``rst_ni``, ``start_i``, APB phase, vector offer and ``return_i`` of
        cycle n driven
    * - 7T/8
-     - APB completion, vector take, events, results, ``fixture_o`` and
-       ``irq_o`` of cycle n sampled
+     - APB completion, vector take, events, results, ``trig_o``,
+       ``fixture_o`` and ``irq_o`` of cycle n sampled
 
 Both ``rst_ni`` inputs are high at time 0 and low from 1 fs, so the
 asynchronous reset sees a falling edge whatever the random initial state.
@@ -193,7 +196,7 @@ A flop whose reset net started low saw no such edge and is cleared only by
 edge 0, so assertions are checked from cycle 0 on. A ``reset`` line holds
 ``rst_ni`` low for its cycles and merges with a reset in progress. The log lists the inputs of a cycle first, then for each
 instance in turn its APB completion, take, events with their ``edge`` lines,
-results, fixture route and interrupt.
+results, trigger pulse, fixture route and interrupt.
 
 The run ends after the cycle of the case's ``cycles`` line. An APB transfer
 of the case that has not completed by then gives a ``fail`` line of the
@@ -411,6 +414,8 @@ report on the testbench itself.
      - an event on ``ref_event_o`` in cycle C
    * - ``res I C WORD LAST``
      - ``res_valid_o`` high in cycle C, WORD hexadecimal
+   * - ``trig I C``
+     - ``trig_o`` high in cycle C
    * - ``fix I C V``
      - ``fixture_o`` at V from cycle C, also in cycle 0
    * - ``irq I C V``
@@ -545,6 +550,10 @@ Its exit status is listed in the following table.
        ``end`` before the case's last cycle), or the model cannot predict the
        case (section 2.5)
 
+Trigger pulses are compared by cycle, so a missing, extra or moved pulse is
+a difference in every case, including those whose vectors set TRIG only at
+random.
+
 The checker also compares every ``edge`` line with the time computed from
 its own ``ev`` or ``ref`` line and the case skew, to within 1 fs, which
 checks the macro model's timing.
@@ -582,6 +591,9 @@ values worked out by hand from the specification.
        compared masks
    * - ``test_window_and_glitch``
      - window events and the glitch rule
+   * - ``test_trigger``
+     - trigger pulses at P = 1.5 T, at 2 T - 2^-16 T where t0 is truncated
+       and not rounded, and cut by an ABORT at P = T
    * - ``test_reset``
      - PREADY from the third edge after the release, a reset in mid-run,
        timing memory kept
@@ -773,6 +785,38 @@ numbers refer to the Timing Generator Interface Specification.
    * - ``tg_channel_idle_long``
      - E0, E2 and C0 used by the first and the tenth vector of a run at the
        largest period, more than 2^19 cycles apart (sections 4.2, 8.2)
+   * - ``tg_trig_period_t``
+     - TRIG on the first vector, on a block of consecutive vectors, on every
+       other vector and on every vector of a run at P = T (section 8.3)
+   * - ``tg_trig_period_1_5t``
+     - TRIG on every vector at P = 1.5 T, so the issue phase alternates, and
+       at random over sets at 1.5 T, 1.25 T and T + 2^-16 T (section 8.3)
+   * - ``tg_trig_first_last``
+     - TRIG on the first vector and on an END vector without events, a run
+       of one END vector with TRIG, and an END vector with a compare (sections
+       7.2, 8.3)
+   * - ``tg_trig_period_max``
+     - TRIG on seventeen vectors at the largest period, where t0 lies less
+       than half a vernier step below a cycle boundary and passes 2^20, then
+       at 1.25 T (sections 4.1, 8.3)
+   * - ``tg_trig_abort_before_t0``
+     - abort cycles one cycle after the issue and one cycle before the pulse
+       of a TRIG vector, and an underrun that cuts the pulses of the three
+       vectors issued last (sections 8.3, 10.2)
+   * - ``tg_trig_abort_after_pulse``
+     - abort cycle equal to a pulse cycle at 8 T, one cycle after a pulse,
+       and in mid-run with TRIG on every vector at P = T (sections 8.3, 10.2)
+   * - ``tg_trig_reset``
+     - reset between the issue and the pulse of a TRIG vector and in a pulse
+       cycle, an access in the first cycle after each reset, then a run with
+       TRIG (sections 2, 8.3)
+   * - ``tg_trig_calibration``
+     - a calibration of both instances with TRIG vectors waiting at the
+       source, one instance aborted and running with TRIG while the other
+       calibrates, then a run with TRIG (sections 8.3, 11.1)
+   * - ``tg_trig_random``
+     - random TRIG bits on random programs over all 64 sets, random periods
+       from T to 6 T on one instance and P = T on the other (section 8.3)
    * - ``tg_rate``
      - 2,400 vectors at P = T, pins 0 to 3 in SBC format, pins 4 to 7 in window
        compare, the source always valid. Measured by
@@ -798,6 +842,7 @@ The stress covers the following stimulus:
   largest period
 - offsets below P, at 0 and P - 1 step, and a few beyond P, random formats,
   window or strobe mode per pin and deskews with -256 and 255 drawn often
+- TRIG set on one run vector in five
 - starts by CTRL, by ``start_i`` and by both in one cycle, a run or a
   calibration of one instance started by the pulse of the other, and
   ``start_i`` pulses while no instance is armed

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_tg_monitor.sv : result, fixture and interrupt log of one instance
+// tb_tg_monitor.sv : result, trigger, fixture and interrupt log of one instance
 // ============================================================================
 
 `timescale 1fs / 1fs
@@ -13,6 +13,7 @@ module tb_tg_monitor
     input logic       res_valid_i,
     input tg_result_t res_data_i,
     input logic       res_last_i,
+    input logic       trig_i,
     input fixture_e   fixture_i,
     input logic       irq_i
 );
@@ -23,6 +24,9 @@ module tb_tg_monitor
   function automatic void sample (longint cycle);
     if (res_valid_i) begin
       log_line($sformatf("res %0d %0d 0x%08x %0d", INSTANCE, cycle, res_data_i, res_last_i));
+    end
+    if (trig_i) begin
+      log_line($sformatf("trig %0d %0d", INSTANCE, cycle));
     end
     if (cycle == 0 || fixture_i != fixture_last) begin
       log_line($sformatf("fix %0d %0d %0d", INSTANCE, cycle, fixture_i));

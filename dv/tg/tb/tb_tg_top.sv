@@ -115,6 +115,7 @@ module tb_tg_top;
         .res_valid_i(res_valid),
         .res_data_i (res_data),
         .res_last_i (res_last),
+        .trig_i     (trig),
         .fixture_i  (fixture),
         .irq_i      (irq)
     );
