@@ -796,9 +796,10 @@ numbers refer to the Timing Generator Interface Specification.
        of one END vector with TRIG, and an END vector with a compare (sections
        7.2, 8.3)
    * - ``tg_trig_period_max``
-     - TRIG on seventeen vectors at the largest period, where t0 lies less
-       than half a vernier step below a cycle boundary and passes 2^20, then
-       at 1.25 T (sections 4.1, 8.3)
+     - TRIG on fifteen vectors at the largest period, where t0 lies less
+       than half a vernier step below a cycle boundary, then on twelve
+       vectors at P = T whose pulses cross cycle 2^20, some issued before it,
+       then at 1.25 T (sections 4.1, 8.3)
    * - ``tg_trig_abort_before_t0``
      - abort cycles one cycle after the issue and one cycle before the pulse
        of a TRIG vector, and an underrun that cuts the pulses of the three

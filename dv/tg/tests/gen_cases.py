@@ -2076,25 +2076,42 @@ def case_trig_first_last():
     return case
 
 
-def case_trig_period_max():
-    case = Case("tg_trig_period_max", ["TRIG on seventeen vectors at the largest period, where t0 falls just below a "
-                                       "cycle boundary and passes 2^20,",
-                                       "then on every other vector at 1.25 T and on the END vector."])
+def trig_wrap_case(bridge):
+    """Fifteen vectors at the largest period, one at the bridge period, then P = T and 1.25 T."""
+    case = Case("tg_trig_period_max", ["TRIG on fifteen vectors at the largest period, where t0 falls just below a "
+                                       "cycle boundary, then a bridge vector",
+                                       "that places the pulses of twelve vectors at P = T across cycle 2^20, then "
+                                       "TRIG on every other vector at 1.25 T."])
     case.program_set(0, 0, uniform_set(0xFFFF_FFFF, [steps(1), steps(2), steps(3), 0, steps(4), steps(6)], SBC,
                                        window=True))
     case.program_set(0, 1, uniform_set(period_reg(Fraction(5, 4)), [0, 60, 120, 30, 150, 300], RZ))
+    case.program_set(0, 2, uniform_set(bridge, [0, 60, 120, 30, 150, 300], NRZ))
+    case.program_set(0, 3, uniform_set(ONE, [20, 60, 100, 10, 120, 200], SBC))
     codes = [[(D0, D1)[(index + pin) % 2] if pin < 4 else (CL, CH, CM)[(index + pin) % 3] for pin in range(PINS)]
-             for index in range(30)]
-    vectors = [(0, codes[index], False) for index in range(17)]
-    vectors += [(1, codes[index], index == 29) for index in range(17, 30)]
-    trig = set(range(17)) | set(range(17, 30, 2)) | {29}
+             for index in range(40)]
+    vectors = [(0, codes[index], False) for index in range(15)] + [(2, codes[15], False)]
+    vectors += [(3, codes[index], False) for index in range(16, 28)]
+    vectors += [(1, codes[index], index == 39) for index in range(28, 40)]
+    trig = set(range(28)) | set(range(28, 40, 2)) | {39}
     case.arm(0, vectors, trig=trig)
     start = start_together(case, [0])
+    return case, vectors, trig, start
+
+
+def case_trig_period_max():
+    wrap = 1 << 20
+    _, _, _, start = trig_wrap_case(ONE)
+    bridge_t0 = ((start + LEAD) << 16) + 15 * 0xFFFF_FFFF
+    case, vectors, trig, again = trig_wrap_case(((wrap - 6) << 16) + (1 << 15) - bridge_t0)
+    require(case, again == start, "the start cycle depends on the bridge period")
     tracker = case.plan(0, start, vectors)
-    for index in range(1, 17):
+    for index in range(1, 16):
         fraction = tracker.vectors[index]["t0"] & 0xFFFF
         require(case, fraction + (1 << 7) >= 1 << 16, f"t0 of vector {index} would not round up to the next cycle")
-    require(case, trig_pulses(tracker, trig)[16] >= 1 << 20, "the pulses do not pass cycle 2^20")
+    pulses = trig_pulses(tracker, trig)
+    require(case, [pulses[index] for index in range(16, 28)] == list(range(wrap - 6, wrap + 6)),
+            "the pulses at P = T do not cross cycle 2^20")
+    require(case, issue_of(tracker, 26) < wrap <= pulses[22], "no pulse crosses 2^20 after its issue")
     constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
     case.run_done(0, tracker)
     case.readback(0, at=tracker.end() + 10)
