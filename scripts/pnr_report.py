@@ -117,12 +117,12 @@ def check_unit(run):
     return row
 
 
-def check_grt(run):
-    """Whole block after global route: slacks from global-route parasitics."""
+def check_grt(run, name="5_grt_corners.rpt"):
+    """Whole block after global route or placement: slacks and the abort path."""
     stage = next(iter(sorted((run / "reports" / "asap7").glob("*/base"))), None)
     if stage is None:
         raise Miss(f"no reports in {run}")
-    path = stage / "5_grt_corners.rpt"
+    path = stage / name
     parts, name = {}, None
     for line in read(path).splitlines():
         if line.startswith("==== "):
@@ -136,7 +136,9 @@ def check_grt(run):
         if name not in parts:
             raise Miss(f"{path}: no section '{name}'")
     logs = run / "logs" / stage.relative_to(run / "reports")
-    print(f"cells {metric(logs / '5_1_grt.json', 'globalroute__design__instance__count__stdcell')}")
+    stage_log = "5_1_grt.json" if name.startswith("5") else "3_5_place_dp.json"
+    stage_key = "globalroute" if name.startswith("5") else "detailedplace"
+    print(f"cells {metric(logs / stage_log, f'{stage_key}__design__instance__count__stdcell')}")
     misses = []
     for corner in CORNERS:
         found = numbers(parts[f"corner {corner}"], CORNER_KEYS, path)
@@ -156,16 +158,16 @@ def check_grt(run):
 
 
 def main():
-    if len(sys.argv) == 3 and sys.argv[1] == "--grt":
+    if len(sys.argv) in (3, 4) and sys.argv[1] == "--grt":
         try:
-            misses = check_grt(Path(sys.argv[2]))
+            misses = check_grt(Path(sys.argv[2]), *sys.argv[3:])
         except Miss as error:
             print(f"FAIL {error}")
             return 1
         print("MISS " + ", ".join(misses) if misses else "pass")
         return 1 if misses else 0
     if len(sys.argv) < 2:
-        sys.exit("usage: pnr_report.py RUN_HOME [UNIT ...] | --grt RUN")
+        sys.exit("usage: pnr_report.py RUN_HOME [UNIT ...] | --grt RUN [REPORT]")
     home = Path(sys.argv[1])
     units = sys.argv[2:] or sorted(path.name for path in home.glob("*") if (path / "logs").is_dir())
     if not units:

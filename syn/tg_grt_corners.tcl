@@ -1,14 +1,19 @@
 # ============================================================================
-# tg_grt_corners.tcl : slacks of the whole block after global route
+# tg_grt_corners.tcl : slacks of the whole timing generator
 # ============================================================================
 
 # Run by the flow at the end of global route, with global-route parasitics
-# estimated. Writes 5_grt_corners.rpt next to the flow's own reports.
-set grt_path $::env(REPORTS_DIR)/5_grt_corners.rpt
+# estimated, or by tg_place_corners.tcl after placement. Writes
+# 5_grt_corners.rpt (or the name in TG_CORNERS_REPORT) next to the flow's own
+# reports.
+if {![info exists ::env(TG_CORNERS_REPORT)]} {
+  set ::env(TG_CORNERS_REPORT) 5_grt_corners.rpt
+}
+set grt_path $::env(REPORTS_DIR)/$::env(TG_CORNERS_REPORT)
 close [open $grt_path w]
 
 proc grt_line {text} {
-  set channel [open $::env(REPORTS_DIR)/5_grt_corners.rpt a]
+  set channel [open $::env(REPORTS_DIR)/$::env(TG_CORNERS_REPORT) a]
   puts $channel $text
   close $channel
 }
