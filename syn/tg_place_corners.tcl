@@ -5,7 +5,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 3_place.odb 3_place.sdc
 
-set_propagated_clock [all_clocks]
+# Clocks stay ideal, as the clock tree is not built yet
 estimate_parasitics -placement
 
 set ::env(TG_CORNERS_REPORT) 3_place_corners.rpt
