@@ -99,7 +99,7 @@ TG_SYN_BUILD := $(abspath $(BUILD))/syn_tg
 TG_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
                 WORK_HOME=$(TG_SYN_BUILD) TMU_SRC=$(TG_SYN_BUILD)/src
 
-.PHONY: synth-tg pnr-tg-block pnr-tg-block-place
+.PHONY: synth-tg pnr-tg-block pnr-tg-block-place pnr-tg-block-resume
 synth-tg:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
 	rm -rf $(TG_SYN_BUILD)
@@ -156,3 +156,14 @@ pnr-tg-block-place:
 	  RUN_SCRIPT=$(abspath syn/tg_place_corners.tcl) RUN_LOG_NAME_STEM=3_place_corners run \
 	  > $(TG_PNR_HOME)/block/place_corners.log 2>&1 || { echo "FAIL: see $(TG_PNR_HOME)/block/place_corners.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py --grt $(TG_PNR_HOME)/block 3_place_corners.rpt
+
+# Continues a placed block of pnr-tg-block through clock tree and global
+# route without the flow's timing repair, which takes hours at this size
+pnr-tg-block-resume:
+	@test -f $(TG_PNR_HOME)/block/results/asap7/tg/base/3_place.odb || { echo "FAIL: no placed block, run pnr-tg-block"; exit 1; }
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src \
+	  SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 \
+	  POST_GLOBAL_ROUTE_TCL=$(abspath syn/tg_grt_corners.tcl) grt \
+	  > $(TG_PNR_HOME)/block/resume.log 2>&1 || { echo "FAIL: flow stopped, see $(TG_PNR_HOME)/block/resume.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py --grt $(TG_PNR_HOME)/block
