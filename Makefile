@@ -157,13 +157,14 @@ pnr-tg-block-place:
 	  > $(TG_PNR_HOME)/block/place_corners.log 2>&1 || { echo "FAIL: see $(TG_PNR_HOME)/block/place_corners.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py --grt $(TG_PNR_HOME)/block 3_place_corners.rpt
 
-# Continues a placed block of pnr-tg-block through clock tree and global
-# route without the flow's timing repair, which takes hours at this size
+# Continues a block of pnr-tg-block from the stage it reached, through global
+# route, with placement neither timing- nor routability-driven and without the
+# flow's timing repair after placement, which take hours at this size
 pnr-tg-block-resume:
-	@test -f $(TG_PNR_HOME)/block/results/asap7/tg/base/3_place.odb || { echo "FAIL: no placed block, run pnr-tg-block"; exit 1; }
+	@test -f $(TG_PNR_HOME)/block/results/asap7/tg/base/2_floorplan.odb || { echo "FAIL: no floorplan, run pnr-tg-block"; exit 1; }
 	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
 	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src \
-	  SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 \
+	  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 \
 	  POST_GLOBAL_ROUTE_TCL=$(abspath syn/tg_grt_corners.tcl) grt \
 	  > $(TG_PNR_HOME)/block/resume.log 2>&1 || { echo "FAIL: flow stopped, see $(TG_PNR_HOME)/block/resume.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py --grt $(TG_PNR_HOME)/block
