@@ -255,6 +255,7 @@ package tmu_pkg;
   localparam int unsigned HIST_BEATS = HIST_BINS * HIST_COUNT_W / 64;
   localparam int unsigned CAL_BEATS = NUM_TAPS;
   localparam int unsigned OUT_FIFO_DEPTH = 32;
+  localparam int unsigned CAL_WAIT_BEATS = 32;
 
   // --------------------------------------------------------------------------
   // Calibration status

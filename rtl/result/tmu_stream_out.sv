@@ -31,23 +31,34 @@ module tmu_stream_out
 
   localparam int unsigned BEAT_W = 64;
   localparam int unsigned ENTRY_W = BEAT_W + 1;
+  localparam int unsigned PASSED_W = $clog2(CAL_WAIT_BEATS + 1);
+  localparam logic [PASSED_W-1:0] PASSED_LIMIT = PASSED_W'(CAL_WAIT_BEATS);
 
   typedef enum logic {
     SRC_STATS = 1'b0,
     SRC_CAL   = 1'b1
   } source_e;
 
-  logic                  run_q;
-  logic                  locked_q;
-  source_e               owner_q;
-  source_e               grant;
-  logic                  sel_valid;
-  logic    [ BEAT_W-1:0] sel_data;
-  logic                  sel_last;
-  logic                  fifo_in_ready;
-  logic                  push;
-  logic    [ENTRY_W-1:0] fifo_out;
-  logic                  fifo_out_valid;
+  logic                        run_q;
+  logic                        locked_q;
+  source_e                     owner_q;
+  source_e                     grant;
+  logic                        sel_valid;
+  logic         [  BEAT_W-1:0] sel_data;
+  logic                        sel_last;
+  logic                        fifo_in_ready;
+  logic                        push;
+  logic                        cal_waiting;
+  logic                        cal_due;
+  logic                        stats_held;
+  logic                        a_is_hist;
+  logic         [PASSED_W-1:0] passed_q;
+  // Only the record type of a statistics header is read.
+  // verilator lint_off UNUSEDSIGNAL
+  tmu_rec_hdr_t                a_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [ ENTRY_W-1:0] fifo_out;
+  logic                        fifo_out_valid;
 
   // ==========================================================================
   // Record arbitration
@@ -56,22 +67,32 @@ module tmu_stream_out
   // Between records the statistics source wins, and a calibration record
   // starts only into an empty FIFO. The order is thus decided at the port,
   // where a summary that comes ready behind stalled beats still goes first.
+  // A stream that never drains would hold a calibration record off for good,
+  // so once CAL_WAIT_BEATS statistics beats have entered past a waiting
+  // calibration record, no further statistics record starts before it. A
+  // histogram is let through, because it must follow its summary.
+  assign a_header    = tmu_rec_hdr_t'(a_data_i);
+  assign a_is_hist   = (a_header.rtype == REC_HIST);
+  assign cal_waiting = b_valid_i && !(locked_q && (owner_q == SRC_CAL));
+  assign cal_due     = cal_waiting && (passed_q == PASSED_LIMIT);
+  assign stats_held  = !locked_q && cal_due && !a_is_hist;
+
   always_comb begin
     if (locked_q) begin
       grant = owner_q;
-    end else if (!a_valid_i && b_valid_i && !fifo_out_valid) begin
+    end else if ((!a_valid_i || stats_held) && b_valid_i && !fifo_out_valid) begin
       grant = SRC_CAL;
     end else begin
       grant = SRC_STATS;
     end
   end
 
-  assign sel_valid = (grant == SRC_CAL) ? b_valid_i : a_valid_i;
+  assign sel_valid = (grant == SRC_CAL) ? b_valid_i : (a_valid_i && !stats_held);
   assign sel_data  = (grant == SRC_CAL) ? b_data_i : a_data_i;
   assign sel_last  = (grant == SRC_CAL) ? b_last_i : a_last_i;
 
   assign push      = run_q && sel_valid && fifo_in_ready;
-  assign a_ready_o = run_q && fifo_in_ready && (grant == SRC_STATS);
+  assign a_ready_o = run_q && fifo_in_ready && (grant == SRC_STATS) && !stats_held;
   assign b_ready_o = run_q && fifo_in_ready && (grant == SRC_CAL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,6 +106,17 @@ module tmu_stream_out
         locked_q <= !sel_last;
         owner_q  <= grant;
       end
+    end
+  end
+
+  // Statistics beats past a waiting calibration record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (!cal_waiting) begin
+      passed_q <= '0;
+    end else if (push && (grant == SRC_STATS) && !cal_due) begin
+      passed_q <= passed_q + 1'b1;
     end
   end
 
@@ -128,8 +160,12 @@ module tmu_stream_out
   `TMU_ASSERT(a_record_kept, push && !sel_last |=> locked_q && (owner_q == $past(grant)), clk_i,
               rst_ni)
   `TMU_ASSERT(a_one_ready, !(a_ready_o && b_ready_o), clk_i, rst_ni)
-  `TMU_ASSERT(a_stats_first, !locked_q && a_valid_i |-> (grant == SRC_STATS), clk_i, rst_ni)
+  `TMU_ASSERT(a_stats_first, !locked_q && a_valid_i && !cal_due |-> (grant == SRC_STATS), clk_i,
+              rst_ni)
   `TMU_ASSERT(a_cal_at_port, push && !locked_q && (grant == SRC_CAL) |-> !tvalid_o, clk_i, rst_ni)
+  `TMU_ASSERT(a_passed_range, passed_q <= PASSED_LIMIT, clk_i, rst_ni)
+  `TMU_ASSERT(a_due_holds_stats, stats_held |-> !a_ready_o, clk_i, rst_ni)
+  `TMU_ASSERT(a_due_hist_only, cal_due && !locked_q && a_ready_o |-> a_is_hist, clk_i, rst_ni)
 
   `TMU_COVER(c_both_waiting, !locked_q && a_valid_i && b_valid_i && fifo_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_fifo_full, run_q && !fifo_in_ready, clk_i, rst_ni)
@@ -138,5 +174,7 @@ module tmu_stream_out
              rst_ni)
   `TMU_COVER(c_stats_behind_beats, !locked_q && a_valid_i && b_valid_i && fifo_out_valid, clk_i,
              rst_ni)
+  `TMU_COVER(c_cal_due_held, stats_held && a_valid_i && fifo_out_valid, clk_i, rst_ni)
+  `TMU_COVER(c_cal_due_hist, cal_due && !locked_q && a_valid_i && a_is_hist, clk_i, rst_ni)
 
 endmodule

@@ -163,6 +163,7 @@ module tb_stats;
 
   // knobs written by the sequence
   int     tready_prob;
+  int     tready_every;
   longint stall_until;
   int     cal_gap_prob;
   int     flush_req;
@@ -578,8 +579,40 @@ module tb_stats;
   always @(posedge clk) begin
     if (cycle < stall_until) begin
       tready <= 1'b0;
+    end else if (tready_every != 0) begin
+      tready <= (cycle % tready_every == 0);
     end else begin
       tready <= (int'(rnd(256)) < tready_prob);
+    end
+  end
+
+  // ==========================================================================
+  // Calibration wait
+  // ==========================================================================
+  // Statistics beats taken while a calibration header waits. The unit stops
+  // new statistics records at CAL_WAIT_BEATS, and a summary started just
+  // below it and its histogram can still pass.
+  localparam int CAL_PASSED_MAX = CAL_WAIT_BEATS - 1 + (1 + SUM_BEATS) + (1 + HIST_BEATS);
+
+  bit cal_at_header;
+  int cal_passed;
+  int cal_passed_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cal_at_header = 1'b1;
+      cal_passed    = 0;
+    end else begin
+      if (cal_valid && cal_at_header && !cal_ready) begin
+        if (rec_valid && rec_ready) cal_passed++;
+        if (cal_passed > cal_passed_max) cal_passed_max = cal_passed;
+        if (cal_passed > CAL_PASSED_MAX) begin
+          fail($sformatf("%0d statistics beats taken past a waiting calibration header", cal_passed));
+        end
+      end else begin
+        cal_passed = 0;
+      end
+      if (cal_valid && cal_ready) cal_at_header = cal_last;
     end
   end
 
@@ -764,6 +797,7 @@ module tb_stats;
     cycle          = 0;
     errors         = 0;
     tready_prob    = 256;
+    tready_every   = 0;
     stall_until    = 0;
     cal_gap_prob   = 0;
     flush_req      = 0;
@@ -876,6 +910,31 @@ module tb_stats;
     end
     random_cal_records(6);
     wait_done("sustained_rate", 20000);
+
+    // Results at one every 18 clocks against a stream that takes one beat in
+    // ten, so the FIFO never drains and the calibration records must be let
+    // in by the wait limit. Jobs without reports put summary and histogram
+    // pairs at the limit.
+    segment_start();
+    cal_gap_prob   = 0;
+    tready_every   = 10;
+    cal_passed_max = 0;
+    for (int index = 0; index < 6; index++) begin
+      job        = random_job(index % 2);
+      job.report = index % 2;
+      random_meas(job, 60, 1, 10);
+      add_job(job);
+    end
+    repeat (1500) @(negedge clk);
+    random_cal_records(8);
+    wait_done("calibration_due", 80000);
+    if (cal_passed_max < CAL_WAIT_BEATS) begin
+      fail($sformatf("calibration headers waited past only %0d statistics beats", cal_passed_max));
+    end
+    $display("calibration_due: up to %0d statistics beats past a waiting calibration header",
+             cal_passed_max);
+    tready_every = 0;
+    cal_gap_prob = 64;
 
     // ------------------------------------------------------------------------
     // Extremes: sums and squares at their full widths
