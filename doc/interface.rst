@@ -905,16 +905,55 @@ record keeps the stream from its header to its last beat. Between records,
 statistics records take priority over calibration records, so a job's
 histogram directly follows its summary.
 
-A record starts in the cycle in which its header is first offered. A
-calibration record starts only when every beat offered before it has been
-accepted and no statistics record is ready. A statistics record that becomes
-ready while a stall holds earlier beats is therefore sent before a
-calibration record that became ready earlier, and a statistics record and a
-calibration record that become ready in the same cycle are sent statistics
-record first. A statistics record becomes ready some clocks after its
-measurement or the end of its job, and a calibration record some clocks after
-its pass starts or the previous calibration record ends. These latencies are
-left to the design.
+Records reach the stream through an output buffer of 32 beats, which sends
+them in the order in which they entered it. A record starts in the cycle in
+which its header is first offered. A statistics record enters the buffer as
+soon as it is ready and there is room. A calibration record enters only an
+empty buffer, so it starts only when every beat offered before it has been
+accepted, and then only when no statistics record is ready or when it is due.
+A statistics record that becomes ready while a stall holds earlier beats is
+therefore sent before a calibration record that became ready earlier, and a
+statistics record and a calibration record that become ready in the same
+cycle are sent statistics record first.
+
+A calibration record is due once 32 beats of statistics records have entered
+the buffer after it became ready. From then on no statistics record enters
+ahead of it, except the histogram of a summary that has entered, and it
+enters as soon as the buffer is empty. This keeps a stream that never drains,
+such as results at the full rate with TREADY high in one clock of nine, from
+holding a calibration record off for as long as jobs run.
+
+A statistics record becomes ready some clocks after its measurement or the
+end of its job. This latency is left to the design. The first calibration
+record of a pass is ready at most 12 clocks after the last hit of its
+collection, or after the exchange that the pass waited for. The record of each
+further line is ready 3 clocks after the last beat of the previous one has
+entered the buffer. When a calibration record becomes ready, the buffer holds
+at most 32 beats, and at most 57 beats of statistics records enter after it
+(31 below the limit, then a summary and its histogram). The wait of a
+calibration record, counted in beats of other records that the stream
+accepts, is therefore bounded as in the following table.
+
+.. list-table:: Calibration record wait
+   :header-rows: 1
+
+   * - Record
+     - Counted from
+     - Beats of other records, at most
+   * - line 0
+     - the last hit, or the exchange that the pass waited for
+     - 101
+   * - line 1 or 2
+     - the last beat of the previous calibration record
+     - 89
+
+In clocks, the wait is the time that the stream takes to accept those beats,
+so it grows only while TREADY is low. The pass waits with its record.
+STATUS.CAL_PASS stays set, the tables are not finished and CAL_DONE is not
+raised until the records have been sent. Jobs keep leaving the queue, because
+a pass does not hold the lines, and no hit or pass is lost. With
+CAL_CONTINUOUS the next collection starts at the exchange after the pass, so
+it starts later by the time that the records waited.
 
 .. list-table:: Header beat
    :header-rows: 1
@@ -1041,3 +1080,6 @@ Requests that meet on one resource resolve as follows.
    * - statistics record and calibration record ready in the same cycle, or
        both ready while a stall holds earlier beats
      - the statistics record is sent first (section 11.1)
+   * - statistics record ready while a calibration record is due
+     - the calibration record is sent first, unless the statistics record is
+       the histogram of a summary already sent (section 11.1)

@@ -103,6 +103,21 @@ REG_STATE_LIMIT = 4096
 # the model warns.
 STREAM_MARGIN = 64
 
+# Beats of statistics records that may enter the output buffer past a
+# waiting calibration record before it is due, and the beats of other
+# records that the stream can accept while it waits (section 11.1).
+OUT_BUFFER_BEATS = 32
+CAL_WAIT_BEATS = 32
+CAL_READY_FIRST = 12
+SUMMARY_RECORD_BEATS = 9
+HISTOGRAM_RECORD_BEATS = 17
+CAL_WAIT_LIMIT = OUT_BUFFER_BEATS + CAL_WAIT_BEATS - 1 + SUMMARY_RECORD_BEATS + HISTOGRAM_RECORD_BEATS
+CAL_WAIT_LIMIT_FIRST = CAL_WAIT_LIMIT + CAL_READY_FIRST
+# The design offers the next line's header a few clocks after the previous
+# record's last beat has entered the buffer, and statistics beats that enter
+# in those clocks are not counted against the limit.
+CAL_READY_NEXT = 3
+
 
 @dataclass
 class EdgeSelect:
@@ -249,6 +264,8 @@ class Model:
         self.hits_log2 = case.hits_log2
         self.records = []
         self.cal_waiting = []
+        self.cal_passed = (0, 0)
+        self.pass_log = []
         self.port_free = (0, 0)
         self.tready_steps = [(0, 1)]
         self.warnings = []
@@ -325,6 +342,7 @@ class Model:
         self.held_from = 0
         self.held_until = -1
         self.cal_waiting = []
+        self.cal_passed = (0, 0)
         self.port_free = (release + 1, release + 1)
         for line in range(NUM_LINES):
             self.sources[line].append((cycle, None))
@@ -860,6 +878,7 @@ class Model:
         # model takes the same bound for a collection that a job delayed.
         self.last_done = cal.done_at
         self.last_report = bool(report)
+        self.pass_log.append((cal.done_at, bool(report)))
         self.pass_limit = cal.done_at + CAL_PASS_LIMIT
         centers = []
         for line in range(NUM_LINES):
@@ -922,9 +941,11 @@ class Model:
     # specification. A statistics record starts once the stream has taken
     # every earlier beat. A calibration record starts at the same point only
     # when no statistics record waits, so a stall that holds earlier beats
-    # lets every statistics record that comes ready during it go first. The
+    # lets the statistics records that come ready during it go first, until
+    # CAL_WAIT_BEATS of their beats have passed the calibration record. The
     # port is tracked as a pair of cycles, the first with random TREADY
-    # taking every beat and the second with it taking none.
+    # taking every beat and the second with it taking none. The passed beats
+    # are tracked as a pair too, those that surely count and those that may.
     def tready_timeline(self):
         steps = [(0, 1)]
         for cycle, _, command in self.commands:
@@ -963,24 +984,53 @@ class Model:
 
     def add_stats(self, record, cycle):
         self.stream_order(cycle, stats=True)
-        return self.send(record, (max(self.port_free[0], cycle), max(self.port_free[1], cycle)))
+        start = (max(self.port_free[0], cycle), max(self.port_free[1], cycle))
+        index = self.send(record, start)
+        self.count_passing(record, cycle, start)
+        return index
+
+    def count_passing(self, record, cycle, start):
+        """Counts the beats of a statistics record sent while a calibration record waits."""
+        if not self.cal_waiting:
+            return
+        head = self.cal_waiting[0]
+        beats = len(record.beats)
+        low, high = self.cal_passed
+        if head.line:
+            # Every record sent after the previous line's record entered the
+            # buffer after it, except in the few clocks before the header
+            high += beats
+            low = max(0, high - CAL_READY_NEXT)
+        else:
+            ready = head.produced
+            if cycle > ready + CAL_READY_FIRST + STREAM_MARGIN:
+                low += beats
+                high += beats
+            elif cycle + STREAM_MARGIN >= ready or start[1] > ready:
+                high += beats
+        self.cal_passed = (low, high)
 
     def stream_order(self, cycle, stats=False):
         """Starts the waiting calibration records that the stream takes before `cycle`.
 
         With `stats`, a statistics record comes ready in `cycle` and goes
-        ahead of every calibration record that has not started by then.
+        ahead of every calibration record that has not started by then,
+        unless enough statistics beats have passed that record already.
         """
         while self.cal_waiting:
             record = self.cal_waiting[0]
             start = (max(self.port_free[0], record.produced), max(self.port_free[1], record.produced))
-            if stats and start[1] + STREAM_MARGIN >= cycle:
-                if cycle + STREAM_MARGIN >= start[0]:
+            low, high = self.cal_passed
+            if stats and low < CAL_WAIT_BEATS and start[1] + STREAM_MARGIN >= cycle:
+                if high >= CAL_WAIT_BEATS:
+                    self.warn(cycle, "calibration record may be due when a statistics record comes ready")
+                elif cycle + STREAM_MARGIN >= start[0]:
                     self.warn(cycle, "statistics record and calibration record meet at the stream")
                 return
             if not stats and start[1] > cycle:
                 return
             self.cal_waiting.pop(0)
+            self.cal_passed = (0, 0)
             self.send(record, start)
 
     # ------------------------------------------------------------------------
@@ -1433,7 +1483,10 @@ class Model:
         beats = [rec.header(rec.REC_SUM, job.mode, job.tag, stats.done, 8, code, edge, stats.flags)]
         job.summary_index = self.add_stats(rec.Record(beats + stats.summary_payload(), cycle, context, kind), cycle)
         beats = [rec.header(rec.REC_HIST, job.mode, job.tag, stats.valid, 16, code, edge, 0)]
-        self.send(rec.Record(beats + stats.hist_payload(), cycle, context, kind), self.port_free)
+        histogram = rec.Record(beats + stats.hist_payload(), cycle, context, kind)
+        start = self.port_free
+        self.send(histogram, start)
+        self.count_passing(histogram, cycle, start)
         self.job_free = cycle + JOB_GAP
         self.held_until = cycle + 8
         for line in range(NUM_LINES):
