@@ -199,6 +199,16 @@ the design's, so the model warns when a statistics record and a calibration
 record meet at the stream within 64 clocks, and cases keep them apart or
 hold both behind a stall.
 
+The model counts the beats of statistics records sent while a calibration
+record waits. It counts every record sent after the previous calibration
+record of the pass, less the 3 beats that can enter before the next header is
+ready, and for the first record of a pass the records that come ready more
+than 76 clocks after the last hit. A record that comes ready closer to it, or
+that may have entered the buffer after it, may count. Once 32 beats surely
+count, the calibration record goes ahead of the next statistics record other
+than a histogram, and when that depends on the beats that only may count, the
+model warns.
+
 APB timing follows the specification exactly: an access phase completes in
 the cycle it starts, except after a main reset, where PREADY first rises in the
 third cycle after the release of ``rst_ni``. An abort acts in the cycle after
@@ -242,6 +252,15 @@ following table.
    * - ``exact-cal``
      - with ``invariants``, every complete calibration record must carry the
        hits of an undisturbed collection
+   * - ``cal-wait``
+     - with ``invariants``, the beats of other records accepted while each
+       calibration record waits stay within the bounds of section 11.1 of the
+       specification, counted from the last hit of the model's collection for
+       line 0 and from the last beat of the previous calibration record
+       otherwise, and every STATUS read from the last hit to the header of the
+       line 2 record shows CAL_PASS set and CAL_COLLECTING clear. The checker
+       prints the wait of every calibration record in beats and clocks. The
+       case must have no main reset.
 
 Any other option fails the run.
 
@@ -573,7 +592,8 @@ All run at COARSE_W 8 and CAL_HITS_LOG2 16 except ``random_linear``, which runs
 at COARSE_W 10, and ``probe_regs_value_limit``, which runs at COARSE_W 16. Most
 take less than 90,000 clocks. ``probe_regs_missed_sat`` takes about 131,000 and
 ``probe_regs_value_limit`` about 529,000 and ``probe_cal_stall_order`` about
-552,000. The three cases with two
+552,000. ``probe_cal_stream_rate`` takes about 114,000 and
+``cal_record_backpressure`` about 281,000. The three cases with two
 collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
 ``cal_swap_requests``) take about 135,000. The cases are listed in the following table with the specification
 sections and design-review findings that they show.
@@ -1062,6 +1082,23 @@ sections and design-review findings that they show.
        job leaves in the pass, the first calibration record has started
        before the stall, and the job's records go ahead of the other two.
      - 11.1, 12
+   * - ``probe_cal_stream_rate``
+     - the waveform of ``target-throughput`` with reports on, CAL_CONTINUOUS
+       and CAL_REPORT, the job leaving in the pass and TREADY high one clock
+       in eight, 2,000 repetitions, STATUS and CAL_HITS every 1,000 clocks
+       (``cal-wait``)
+     - 7.3, 11.1
+   * - ``cal_record_backpressure``
+     - three calibrations with records against results at the full rate:
+       TREADY high one clock in nine with a job of 1,500 repetitions, one in
+       twelve with eight jobs whose summaries and histograms meet the limit,
+       and a stall of 3,000 clocks inside the first record, each wait checked
+       against the bounds (``cal-wait``)
+     - 11.1, 12
+   * - ``probe_cal_pass_drain``
+     - STATUS, IRQ_STATUS and ``irq_o`` while the stream holds the last beats
+       of the line 2 record (known issue)
+     - 5, 7.3
 
 5.2 Full-Size Runs
 ------------------
@@ -1197,6 +1234,9 @@ cases that reach them.
    * - calibration finished, paused, swapped at a job boundary, CAL_SWAP
      - ``cal_report``, ``cal_pause``, ``cal_swap_midjob``,
        ``cal_swap_requests``
+   * - calibration record due behind a stream that does not drain,
+       histogram let through
+     - ``cal_record_backpressure``, ``probe_cal_stream_rate``
    * - collection paused by a trigger-wait job, continuous recalibration
      - ``cal_trigger_resume``, ``cal_continuous``
    * - main reset with records outstanding, in mid-measurement, in
@@ -1278,7 +1318,10 @@ in the following table.
        Python fractions
    * - ``test-stats``
      - statistics, stream output
-     - several jobs with long stalls, extreme deviations, record order
+     - several jobs with long stalls, extreme deviations, record order,
+       calibration records behind results at one in 18 clocks with TREADY
+       high one clock in ten, and the statistics beats taken past a waiting
+       calibration header, at most 57
 
 ``test-coarse`` drives random levels on the three lines with both clocks
 running and checks every stamp pair against a model of the synchronizers of

@@ -12,6 +12,7 @@ from tmu_case import parse_number
 OPTION = "invariants"
 EXACT_CAL = "exact-cal"
 EXACT_TAGS = "exact-tags="
+CAL_WAIT = "cal-wait"
 MAX_PROBLEMS = 12
 
 # ----------------------------------------------------------------------------
@@ -41,7 +42,7 @@ PAYLOAD_BEATS = {rec.REC_SUM: 8, rec.REC_HIST: 16, rec.REC_CAL: 256}
 
 
 def options_ok(option):
-    return option in (OPTION, EXACT_CAL) or option.startswith(EXACT_TAGS)
+    return option in (OPTION, EXACT_CAL, CAL_WAIT) or option.startswith(EXACT_TAGS)
 
 
 def exact_tags(case):
@@ -112,6 +113,7 @@ class Invariants:
         self.tready = [(0, "1")]
         self.reads = []
         self.pushes_by_epoch = {}
+        self.cal_waits = []
         self.read_stimulus()
         self.records, self.partial = self.split()
 
@@ -569,6 +571,58 @@ class Invariants:
                 self.fail(f"calibration record in cycle {late[0]} goes ahead of the summary of tag 0x{job.tag:02x}"
                           f" (cycle {job.summary_cycle}), whose end token JOB_DONE showed taken by cycle {taken}")
 
+    def check_cal_wait(self):
+        """Beats of other records that the stream accepts while each calibration record waits.
+
+        The first record of a pass is counted from the last hit of its
+        collection, and every further one from the last beat of the record
+        before it. CAL_PASS must stay set while a record of the pass waits.
+        """
+        passes = [done for done, report in self.model.pass_log if report]
+        beats = [cycle for cycle, _, _ in self.out.beats]
+        since = None
+        pass_index = 0
+        windows = []
+        for record in self.records:
+            if record.header["type"] != rec.REC_CAL:
+                continue
+            where = f"calibration record in cycle {record.cycles[0]}"
+            if record.cut or record.epoch:
+                self.fail(f"{where}: '{CAL_WAIT}' expects no main reset")
+                return
+            line = record.header["mode"]
+            if line == 0:
+                if pass_index >= len(passes):
+                    self.fail(f"{where}: line 0 record beyond the {len(passes)} passes with records of the model")
+                    return
+                since = passes[pass_index]
+                pass_index += 1
+                limit = tm.CAL_WAIT_LIMIT_FIRST
+                first = since
+            elif since is None:
+                self.fail(f"{where}: line {line} record without the line 0 record of its pass")
+                return
+            else:
+                limit = tm.CAL_WAIT_LIMIT
+            header = record.cycles[0]
+            count = sum(1 for cycle in beats if since < cycle < header)
+            if line == 2:
+                windows.append((first, header))
+            self.cal_waits.append((line, count, header - since))
+            if count > limit:
+                self.fail(f"{where}: line {line} waited {header - since} clocks while the stream accepted"
+                          f" {count} beats of other records, limit {limit}")
+            since = record.cycles[-1]
+        if pass_index != len(passes):
+            self.fail(f"{len(passes)} passes with records in the model, {pass_index} line 0 records seen")
+        for (_, cycle, address, _, _), seen in zip(self.reads, self.out.reads):
+            if address != tm.REG_STATUS or seen[3]:
+                continue
+            if any(first < cycle < last for first, last in windows):
+                if not seen[2] & STATUS_PASS or seen[2] & STATUS_COLLECTING:
+                    self.fail(f"read of STATUS in cycle {cycle}: 0x{seen[2]:03x} while calibration records"
+                              f" wait, CAL_PASS set and CAL_COLLECTING clear expected")
+
     # ------------------------------------------------------------------------
     # Register reads
     # ------------------------------------------------------------------------
@@ -700,6 +754,8 @@ class Invariants:
         self.check_priority()
         self.check_reads()
         self.check_exact()
+        if CAL_WAIT in self.case.options:
+            self.check_cal_wait()
         return self.problems
 
 
@@ -715,9 +771,13 @@ class Invariants:
         cals = sum(1 for r in self.records if not r.cut and r.header["type"] == rec.REC_CAL)
         cut = sum(1 for r in self.records if r.cut)
         text = ", ".join(f"{count} with code {code}" for code, count in sorted(codes.items()))
-        return (f"{len(ended)} of {len(self.jobs)} jobs ended ({text}), {measured} measurements,"
-                f" {retries} discarded attempts, {cals} calibration records, {cut} cut by a reset,"
-                f" {len(exact_tags(self.case))} jobs exact")
+        outline = (f"{len(ended)} of {len(self.jobs)} jobs ended ({text}), {measured} measurements,"
+                   f" {retries} discarded attempts, {cals} calibration records, {cut} cut by a reset,"
+                   f" {len(exact_tags(self.case))} jobs exact")
+        if self.cal_waits:
+            waits = ", ".join(f"line {line} {count} beats in {clocks} clocks" for line, count, clocks in self.cal_waits)
+            outline += f", calibration waits: {waits}"
+        return outline
 
 
 def check(case, out, model):

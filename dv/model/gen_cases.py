@@ -5201,6 +5201,214 @@ def probe_cal_stop_paused(b):
     b.end = bus.at + 100
 
 
+
+# Calibration records against result records at the full rate. The
+# waveform is that of the throughput target, one measurement every 18 clocks
+# with two beats each. These cases are checked by invariants, because a
+# repetition that waits for an assembler slot behind the stream measures a
+# later period than the model takes.
+PROBE_RATE_PERIOD_FS = 50_000_000
+PROBE_RATE_STOP_FS = 19_000_000
+PROBE_RATE_WIDTH_FS = 25_000_000
+PROBE_RATE_SPARE = 600
+PROBE_RATE_READ_GAP = 1_000
+
+
+def probe_rate_waveform(b, first, count):
+    """Start and stop pulses of the throughput target from cycle `first`. Returns the cycle after the last."""
+    start = fs(first + 0.37)
+    for index in range(count):
+        t_start = start + index * PROBE_RATE_PERIOD_FS
+        b.pulse(channel(START_CH), t_start, PROBE_RATE_WIDTH_FS)
+        b.pulse(channel(STOP_CH), t_start + PROBE_RATE_STOP_FS, PROBE_RATE_WIDTH_FS)
+    return (start + count * PROBE_RATE_PERIOD_FS) // T + 1
+
+
+class RateBus(ProbeBus):
+    """APB accesses placed between the TREADY pulses of a stream that is ready one clock in `every`.
+
+    The testbench takes no command while an access is in progress, so
+    accesses go into the cycles after a pulse and keep the pattern exact.
+    """
+
+    def __init__(self, b, at=20):
+        super().__init__(b, at)
+        self.ready_from = None
+        self.ready_to = None
+        self.every = 0
+        self.pulsed = None
+
+    def ready_every(self, first, last, every):
+        """TREADY high in one clock of every `every` from `first` up to `last`, high from `last` on."""
+        self.flush_ready(first)
+        self.b.tready(first, 0)
+        self.ready_from = first
+        self.ready_to = last
+        self.every = every
+        self.pulsed = first
+
+    def flush_ready(self, until):
+        """Adds the TREADY pulses before cycle `until`."""
+        if self.every == 0:
+            return
+        cycle = self.pulsed
+        while cycle < min(until, self.ready_to):
+            if (cycle - self.ready_from) % self.every == self.every - 1:
+                self.b.tready(cycle, 1)
+                self.b.tready(cycle + 1, 0)
+            cycle += 1
+        self.pulsed = cycle
+        if until >= self.ready_to:
+            self.b.tready(self.ready_to, 1)
+            self.every = 0
+
+    def align(self, accesses):
+        """Moves the cursor to the first cycle after a pulse with room for `accesses` accesses."""
+        while self.every and self.at < self.ready_to:
+            phase = (self.at - self.ready_from) % self.every
+            if phase != self.every - 1 and phase + 2 * accesses <= self.every - 1:
+                break
+            self.at += 1
+        self.flush_ready(self.at)
+
+    def until(self, at):
+        super().until(at)
+        self.flush_ready(at)
+
+    def read(self, address, mask=0xFFFFFFFF):
+        self.align(1)
+        super().read(address, mask)
+
+    def write(self, address, data):
+        self.align(1)
+        super().write(address, data)
+
+    def status(self):
+        """STATUS and CAL_HITS, judged by the checker."""
+        self.read(tm.REG_STATUS, 0)
+        self.read(tm.REG_CAL_HITS, 0)
+
+    def push(self, tag, reps, report=1, hist_shift=8):
+        """A propagation-delay job on the throughput channels, pushed outside the TREADY pattern."""
+        self.flush_ready(self.at)
+        if self.every and self.at < self.ready_to:
+            raise ValueError(f"{self.b.name}: push of tag 0x{tag:02x} inside the TREADY pattern")
+        self.stage(mode=2, start=START_CH, stop=STOP_CH, reps=reps, timeout=1_000, tag=tag, report=report,
+                   hist_shift=hist_shift)
+        super().write(tm.REG_CMD, tm.CMD_PUSH)
+
+    def reads_until(self, at, gap=PROBE_RATE_READ_GAP):
+        while self.at + gap < at:
+            self.wait(gap)
+            self.status()
+        self.until(at)
+
+    def finish(self):
+        """Stops the collection and reads STATUS for the drain check."""
+        self.write(tm.REG_CTRL, 0)
+        self.write(tm.REG_CMD, tm.CMD_CAL_STOP)
+        self.wait(2 * tm.CAL_CLEAR_CYCLES)
+        self.read(tm.REG_STATUS, 0)
+        self.read(tm.REG_IRQ_STATUS, 0)
+        self.b.end = self.at + 100
+
+
+def probe_cal_stream_rate(b):
+    """Calibration records due while measurement records leave at the full rate, TREADY one clock in eight."""
+    b.options += ["invariants", "exact-cal", "cal-wait"]
+    b.intended.append("statistics record and calibration record meet at the stream")
+    b.intended.append("calibration record may be due")
+    reps = 2_000
+    bus = RateBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_CONTINUOUS | CTRL_REPORT)
+    bus.until(150)
+    end = probe_cal_start(bus)
+
+    # The job leaves in the pass, and the stream slows down after the push
+    leave = end + PROBE_CAL_IN_PASS
+    bus.until(leave - tm.PUSH_TO_LEAVE - 11)
+    bus.push(0xC1, reps)
+    last = probe_rate_waveform(b, leave + 100, reps + PROBE_RATE_SPARE)
+    bus.ready_every(bus.at, last + 400, 8)
+
+    # CAL_PASS stays set while the records wait, and the next collection
+    # starts at the exchange after the job
+    bus.reads_until(last + 400 + tm.CAL_REPORT_BEATS)
+    bus.status()
+    bus.read(tm.REG_IRQ_STATUS, 0)
+    bus.finish()
+
+
+def cal_record_backpressure(b):
+    """Waits of calibration records behind result records, against the bound of the specification."""
+    b.options += ["invariants", "exact-cal", "cal-wait"]
+    b.intended.append("statistics record and calibration record meet at the stream")
+    b.intended.append("calibration record may be due")
+    b.intended.append("job leaves close to the end of a collection or of its pass")
+    b.intended.append("guard error after its release")
+    bus = RateBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+
+    # Stream at the result rate: every record leaves as the next one comes
+    bus.until(150)
+    end = probe_cal_start(bus)
+    leave = end + PROBE_CAL_IN_PASS
+    bus.until(leave - tm.PUSH_TO_LEAVE - 11)
+    bus.push(0xB1, 1_500)
+    last = probe_rate_waveform(b, leave + 100, 1_500 + PROBE_RATE_SPARE)
+    bus.ready_every(bus.at, last + 400, 9)
+    bus.reads_until(last + 2_000)
+
+    # Slower stream and eight jobs of summaries and histograms only, so
+    # that summary and histogram pairs pass the waiting records
+    end = probe_cal_start(bus)
+    leave = end + PROBE_CAL_IN_PASS
+    bus.until(leave - tm.PUSH_TO_LEAVE - 11 - 14 * 7)
+    for index in range(8):
+        bus.push(0xB2 + index, 6, report=0)
+    last = probe_rate_waveform(b, leave + 100, 1_000)
+    bus.ready_every(bus.at, last, 12)
+    bus.reads_until(last + 2_000)
+
+    # A stall from the first record of the pass until results have piled up
+    # behind the second, then the stream at the result rate again
+    end = probe_cal_start(bus)
+    leave = end + PROBE_CAL_IN_PASS
+    bus.until(leave - tm.PUSH_TO_LEAVE - 11)
+    bus.push(0xBA, 600)
+    last = probe_rate_waveform(b, leave + 100, 600 + PROBE_RATE_SPARE)
+    bus.b.tready(bus.at, 0)
+    bus.until(leave + 2_000)
+    bus.status()
+    bus.ready_every(leave + 3_000, last + 400, 9)
+    bus.reads_until(last + 2_000)
+    bus.finish()
+
+
+def probe_cal_pass_drain(b):
+    """STATUS and CAL_DONE while the last beats of a pass wait in the stream."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, CTRL_REPORT)
+    bus.until(150)
+    end = probe_cal_start(bus)
+
+    # The stall comes in the last ten beats of the line 2 record, which by
+    # then have all been produced
+    b.tready(end + tm.CAL_REPORT_BEATS + 10, 0)
+    bus.until(end + tm.CAL_REPORT_BEATS + 100)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.until(end + tm.CAL_REPORT_BEATS + 1_000)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    b.tready(bus.at + 20, 1)
+    bus.until(bus.at + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    b.end = bus.at + 100
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -5374,6 +5582,12 @@ def case_list(profiles):
          probe_cal_stop_paused),
         ("probe_cal_stall_order", "summary and calibration header ready together behind a stall",
          probe_cal_stall_order),
+        ("probe_cal_stream_rate", "calibration records due at the full result rate, TREADY one clock in eight",
+         probe_cal_stream_rate),
+        ("cal_record_backpressure", "calibration record waits behind result records, measured against the bound",
+         cal_record_backpressure),
+        ("probe_cal_pass_drain", "STATUS and CAL_DONE while the last beats of a pass are held",
+         probe_cal_pass_drain),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):
