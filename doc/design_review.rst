@@ -269,7 +269,8 @@ corruption and found no hang. Case 8 was found by the random capture-window
 cases. Cases 9 to 11 come from directed corner cases written from the
 specification alone and from a proof, and none of them changed the RTL. Case
 12 was found by a robustness case and is open. Case 13 was found by the reset
-cases of ``test-coarse``.
+cases of ``test-coarse``. Cases 14 and 15 were found by a probe of calibration
+records against results at the full rate.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -418,6 +419,32 @@ cases of ``test-coarse``.
        or not, and the RTL is unchanged.
      - ``test-coarse`` (rises 9, 11 and 12 cycles after the release of
        ``tmu_coarse``)
+   * - 14
+     - Calibration with records, a job leaving in the pass at one result
+       every 18 clocks with reports, TREADY high one clock in nine. The
+       output FIFO never empties, so the records of lines 1 and 2 wait until
+       the job ends (27,243 clocks for 1,500 repetitions), and back-to-back
+       jobs would hold them off for good. The pass, the exchange and the next
+       continuous collection wait with them. At one clock in eight a record
+       still waited 3,352 clocks behind 418 beats.
+     - moderate
+     - ``tmu_stream_out`` counts the statistics beats that enter past a
+       waiting calibration record. At 32 it holds new statistics records
+       except a histogram, and the calibration record enters when the FIFO
+       is empty. Section 11.1 gives the rule and the bound of 89 beats of
+       other records (101 for line 0), and the model follows it.
+     - ``cal_record_backpressure``, ``probe_cal_stream_rate``,
+       ``test-stats`` (``calibration_due`` and assertion
+       ``a_due_holds_stats``)
+   * - 15
+     - Calibration with records and TREADY held low in the last ten beats of
+       the line 2 record. The pass ends when its last beat enters the output
+       FIFO, so STATUS.CAL_PASS clears and CAL_DONE is raised while up to 32
+       beats are still held, although section 7.3 finishes a calibration only
+       when its last beat has been accepted.
+     - minor
+     - Open. The case is listed as a known issue.
+     - ``probe_cal_pass_drain``
 
 6. Cases of the Retry Review
 ============================
