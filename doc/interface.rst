@@ -947,8 +947,8 @@ accepts, is therefore bounded as in the following table.
      - the last beat of the previous calibration record
      - 89
 
-In clocks, the wait is the time that the stream takes to accept those beats,
-so it grows only while TREADY is low. The pass waits with its record.
+The bound is given in beats, because TREADY decides how many clocks the
+stream takes to accept them. The pass waits with its record.
 STATUS.CAL_PASS stays set, the tables are not finished and CAL_DONE is not
 raised until the records have been sent. Jobs keep leaving the queue, because
 a pass does not hold the lines, and no hit or pass is lost. With
