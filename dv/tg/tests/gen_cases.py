@@ -1959,6 +1959,62 @@ def case_channel_idle_long():
 
 CASES += [case_cal_drive_outcomes, case_channel_idle_long]
 
+
+# ============================================================================
+# Case for the gate-level run
+# ============================================================================
+def gate_sets(case, inst):
+    """Sets 0 to 3 with edge strobes and sets 4 to 7 with windows, the format rotating over the pins."""
+    for tset in range(8):
+        pins = [PinTiming(STD_OFFSETS, (pin + tset) % 4, tset >= 4) for pin in range(PINS)]
+        case.program_set(inst, tset, TimingSet(STD_PERIOD, pins))
+
+
+def case_gate():
+    case = Case("tg_gate", ["Gate-level run: instance 1 drives and compares in every format with edge strobes and",
+                            "windows while instance 0 calibrates with 16 samples, then instance 0 runs on its new",
+                            "deskews."], seed=41, jitter=2000)
+    random_skews(case, 0, seeded_rng("tg_gate"))
+    for inst in (0, 1):
+        case.write(inst, IRQ_EN, 0xFF)
+        gate_sets(case, inst)
+
+    # Every format against changing device levels
+    vectors = []
+    for tset in range(8):
+        vectors.append((tset, [(D0, D1)[(tset + pin) % 2] for pin in range(PINS)], False))
+        for index in range(3):
+            vectors.append((tset, [(CL, CH, CM)[(index + pin + tset) % 3] for pin in range(PINS)], False))
+    vectors.append((0, all_pins(D0), True))
+    case.arm(1, vectors)
+    start = case.start_by_write(1)
+    tracker = case.plan(1, start, vectors)
+    wanted = compare_levels(vectors, range(PINS))
+    for (index, pin), level in list(wanted.items()):
+        codes = vectors[index][1]
+        if vectors[index][0] >= 4 and (index + pin) % 5 == 0:
+            passing = {CL: LOW, CH: HIGH, CM: MID}[codes[pin]]
+            wanted[(index, pin)] = ("glitch", (passing + 1) % 3, passing)
+    case.place_device(1, tracker, wanted)
+    case.run_done(1, tracker)
+    case.readback(1, at=tracker.end() + 10)
+
+    # Short calibration, then a run on the deskews it wrote
+    calibration(case, [0], samples=0, expect={})
+    roles = ["drive"] * 4 + ["compare"] * 4
+    rng = seeded_rng("tg_gate_vectors")
+    vectors = [(index % 8, random_codes(rng, roles), index == 47) for index in range(48)]
+    case.arm(0, vectors)
+    start = case.start_by_write(0)
+    constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
+    tracker = case.plan(0, start, vectors)
+    case.run_done(0, tracker)
+    case.readback(0, at=tracker.end() + 10)
+    return case
+
+
+CASES += [case_gate]
+
 def main():
     parser = argparse.ArgumentParser(description="Write the timing generator case files.")
     parser.add_argument("--out", default=CASE_DIR, help="output folder")
