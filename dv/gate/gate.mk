@@ -75,3 +75,54 @@ gate-reset:
 	set -o pipefail; timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_BUILD)/reset.vvp | tee $(GATE_BUILD)/reset.log || \
 		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
 	grep -q '^gate-reset: PASS' $(GATE_BUILD)/reset.log || { echo "FAIL: no pass line in $(GATE_BUILD)/reset.log"; exit 1; }
+
+# ============================================================================
+# Timing generator netlist of make synth-tg
+# ============================================================================
+GATE_TG_BUILD      := $(BUILD)/gate_tg
+GATE_TG_NETLIST     = $(TG_SYN_BUILD)/results/asap7/tg/base/1_2_yosys.v
+GATE_TG_MACROS     := dv/gate/fakeram7_64x256.sv
+GATE_TG_CASE       := tg_gate
+GATE_TG_TIMEOUT    ?= 3600
+
+GATE_TG_NEED_NETLIST = \
+	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FAIL: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }; \
+	test -s $(GATE_TG_NETLIST) || { echo "FAIL: no netlist at $(GATE_TG_NETLIST), run make synth-tg first"; exit 1; }; \
+	grep -q '^module tmu_tg_top(' $(GATE_TG_NETLIST) || { echo "FAIL: no module tmu_tg_top in $(GATE_TG_NETLIST)"; exit 1; }
+
+.PHONY: gate-tg gate-sim-tg gate-reset-tg
+gate-tg: gate-sim-tg gate-reset-tg
+
+# ----------------------------------------------------------------------------
+# Case through the timing generator testbench on the netlist, Verilator
+# ----------------------------------------------------------------------------
+# The testbench instantiates the netlist's tmu_tg_top directly, as the block
+# has no parameters. The flops are the two-state models of gate-flops, and
+# the known-issues list is replaced by an empty one as for gate-sim.
+gate-sim-tg: gate-flops
+	@$(GATE_TG_NEED_NETLIST)
+	mkdir -p $(GATE_TG_BUILD)
+	{ echo "+incdir+rtl/pkg"; echo "rtl/tg/tmu_tg_pkg.sv"; \
+	  ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v | grep -v _SEQ_; \
+	  echo $(GATE_FLOPS) $(GATE_TG_MACROS) | tr ' ' '\n'; echo $(GATE_TG_NETLIST); } > $(GATE_TG_BUILD)/gate.f
+	VERILATOR=$(VERILATOR) $(PYTHON) dv/tg/run_cases.py --build $(GATE_TG_BUILD) --rtl $(GATE_TG_BUILD)/gate.f \
+		--build-jobs $(GATE_SIM_JOBS) --vflags='-Wno-SPECIFYIGN' --seed $(SEED) --timeout $(GATE_TG_TIMEOUT) \
+		--known /dev/null -j 1 $(GATE_TG_CASE)
+	@awk '$$1 ~ /^(apb|take|ev|ref|res|fix|irq)$$/ { count[$$1]++ } $$1 == "end" { cycles = $$2 } \
+	  END { printf "gate-sim-tg: %s checked over %d cycles: %d apb, %d take, %d ev, %d ref, %d res, %d fix, %d irq\n", \
+	        "$(GATE_TG_CASE)", cycles, count["apb"], count["take"], count["ev"], count["ref"], count["res"], \
+	        count["fix"], count["irq"] }' $(GATE_TG_BUILD)/cases/$(GATE_TG_CASE).log
+
+# ----------------------------------------------------------------------------
+# Timing generator reset from unknown state, Icarus
+# ----------------------------------------------------------------------------
+gate-reset-tg:
+	@$(GATE_TG_NEED_NETLIST)
+	mkdir -p $(GATE_TG_BUILD)
+	$(ICARUS) -g2012 -s tb_gate_reset_tg -I rtl/pkg -o $(GATE_TG_BUILD)/reset.vvp rtl/tg/tmu_tg_pkg.sv \
+		dv/gate/tb_gate_reset_tg.sv $(GATE_TG_MACROS) $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v \
+		$(GATE_TG_NETLIST) > $(GATE_TG_BUILD)/reset.build.log 2>&1 || \
+		{ tail -20 $(GATE_TG_BUILD)/reset.build.log; echo "FAIL: Icarus build, see $(GATE_TG_BUILD)/reset.build.log"; exit 1; }
+	set -o pipefail; timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_TG_BUILD)/reset.vvp | tee $(GATE_TG_BUILD)/reset.log || \
+		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
+	grep -q '^gate-reset-tg: PASS' $(GATE_TG_BUILD)/reset.log || { echo "FAIL: no pass line in $(GATE_TG_BUILD)/reset.log"; exit 1; }
