@@ -784,6 +784,10 @@ numbers refer to the Timing Generator Interface Specification.
      - skews over ±1.5 ns, 2 ps RMS jitter, N = 64, CAL_PERIOD 12, then a run
        at P = T with every edge programmed to 0.5 T after its vector start,
        except the C0 window openings. Measured by ``target-tg-cal``
+   * - ``tg_gate``
+     - every format with edge strobes and windows on one instance while the
+       other calibrates with 16 samples and then runs on its new deskews. Run
+       on the netlist by ``gate-sim-tg`` (section 12.1)
 
 8.1 Random Stress
 -----------------
@@ -1409,3 +1413,144 @@ drive queues by name. It proves 2,739 of the 2,747 partitions of
 ``tmu_tg_pin`` equal, and the eight left are those inputs. M23 is equal only
 in the context of the block, because the result unit alone takes its state
 as a free input.
+
+12. Gate-Level Checks
+=====================
+
+Two checks run on the netlist that ``make synth-tg`` writes
+(``build/syn_tg/results/asap7/tg/base/1_2_yosys.v``). ``make gate-tg`` runs
+both, and neither runs synthesis. The netlist is flat and holds one module,
+``tmu_tg_top``, with the same port list as the RTL. Both checks use only
+that module name and the ports, so they do not depend on the names of the
+units inside the block. The standard cells are simulated as in section 9 of
+the Tynset-TMU Verification Plan, with the RVT models and ``empty.v`` of the
+ASAP7 platform's ``verilog/stdcell`` folder. The netlist contains the same
+two flop cells as the measurement unit (``DFFHQx4_ASAP7_75t_R`` and
+``DFFASRHQNx1_ASAP7_75t_R``) and eight ``fakeram7_64x256`` macros, one timing
+memory per pin. The macro has a model of its own in ``dv/gate``, written from
+the pin list and timing arcs of the platform's LEF and Liberty files and
+given in the following table.
+
+.. list-table:: Macro model
+   :header-rows: 1
+
+   * - Macro
+     - Ports
+     - Behaviour at a rising clock edge
+   * - ``fakeram7_64x256``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in`` (6), ``wd_in`` (256),
+       ``rd_out`` (256)
+     - with ``ce_in`` high, a write stores ``wd_in`` and a read loads
+       ``rd_out``. ``rd_out`` holds through writes and idle cycles.
+
+In four-state simulation an unknown enable, write enable or address makes the
+read data and the addressed word (every word, for an unknown address)
+unknown.
+
+A target fails when ``FLOW_HOME`` does not hold the ASAP7 platform, when the
+netlist is missing, empty or holds no module ``tmu_tg_top``, when Icarus or
+Verilator is missing or the simulator does not build, and when the
+simulation ends with an error or runs past its time limit.
+
+12.1 Case on the Netlist
+------------------------
+
+``make gate-sim-tg`` runs the case ``tg_gate`` through the testbench of
+section 3 with ``run_cases.py``. Both instances of the testbench are copies of
+the netlist. The case is written by ``gen_cases.py`` like the cases of
+section 8 and also runs on the RTL in ``make test-tg``. It contains the
+following runs:
+
+- Instance 1 runs 33 vectors at P = 8 T over eight timing sets. Sets 0 to 3
+  use edge strobes and sets 4 to 7 window compares, and the format of pin p
+  in set s is (p + s) mod 4, so that every pin drives and compares in NRZ,
+  RZ, RO and SBC. The device levels change between compares, so CL, CH and
+  CM each pass and fail, and about one window in five sees a glitch.
+- At the same time instance 0, with path skews over ±1.5 ns and 2 ps RMS
+  jitter, calibrates with CAL_SAMPLES 0 (16 samples) and CAL_PERIOD 12,
+  which takes 14,256 clocks. It then runs 48 random vectors over the same
+  sets on the deskews that the calibration wrote.
+- Both instances read back their status and counters, and instance 0 reads
+  every CAL_STATUS and deskew register.
+
+The simulator is built from the file list ``build/gate_tg/gate.f`` in place
+of ``rtl/tg.f``. The list holds the package ``tmu_tg_pkg``, the
+combinational cell models, the two-state flop models and macro model of
+``dv/gate`` and the netlist. The netlist's ``tmu_tg_top`` is instantiated
+directly, because the block has no parameters. As for the measurement unit,
+the platform's sequential cell file is left out for speed, a netlist with
+any other sequential cell does not build, and ``make gate-flops`` runs first
+to compare the flop models with the platform's cells. The netlist has no
+assertions, so the case passes on the rules of section 3.3 alone, with the
+checker's agreement on every logged output. The list of known issues is not
+read. After a pass the target prints the number of cycles and of log lines
+of each kind that the checker compared. The simulation and the check are
+each allowed ``GATE_TG_TIMEOUT`` seconds (3,600 by default).
+
+12.2 Reset from Unknown State
+-----------------------------
+
+``make gate-reset-tg`` simulates the netlist in Icarus with the platform's
+cell models, its flops included, so every flop and macro word starts
+unknown. The testbench ``dv/gate/tb_gate_reset_tg.sv`` drives ``clk_i`` at
+360 MHz. ``rst_ni`` is low from time 0 and rises at 8T + T/3. The APB, the
+vector stream, ``start_i`` and every return are held at zero.
+
+The outputs in the following table are sampled at 15T/16 of every cycle from
+the first clock edge, which gives 7 cycles in reset and 257 cycles from the
+release. A bit that is X or Z in any of these cycles fails the check, and
+the log names it with its first cycle and the number of cycles in which it
+was unknown. ``prdata_o``, ``res_data_o`` and the code and action fields of
+the events are data and are not checked.
+
+.. list-table:: Control outputs checked after a reset from X
+   :header-rows: 1
+
+   * - Output
+     - Bits
+   * - ``pready_o``, ``pslverr_o``
+     - 2
+   * - ``vec_ready_o``
+     - 1
+   * - ``res_valid_o``, ``res_last_o``
+     - 2
+   * - ``irq_o``
+     - 1
+   * - ``fixture_o``
+     - 2
+   * - valid bit of ``ref_event_o``
+     - 1
+   * - valid bit of every ``event_o[p][c]``
+     - 48
+   * - total
+     - 57
+
+The run passes only on a log line that starts with ``gate-reset-tg: PASS``.
+It is allowed ``GATE_RESET_TIMEOUT`` seconds (1,800 by default).
+
+12.3 Results
+------------
+
+The results in the following table were taken on the netlist of 132,327
+cells and eight macros that ``make synth-tg`` wrote from this tree.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time
+   * - ``gate-flops``
+     - pass, 20,000 steps with no difference
+     - under 1 s
+   * - ``gate-sim-tg``
+     - pass, 1,026 APB accesses, 81 vectors taken, 20,712 events, 792
+       reference events, 81 results and 5 fixture and 4 interrupt values, as
+       predicted by the model over 17,777 cycles
+     - 47 min to build with ``GATE_SIM_JOBS=2`` at a load of about 40 on a
+       shared 8-core machine, and 12 s to simulate (about 1,400 clocks a
+       second for the two netlist copies)
+   * - ``gate-reset-tg``
+     - pass, all 57 control output bits known in 7 cycles in reset and 257
+       from the release
+     - about 1.5 min, Icarus build included

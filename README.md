@@ -322,4 +322,6 @@ scripts), with Python 3 and NumPy.
 | `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
 | `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
 | `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
+| `make gate-sim-tg` | the timing generator case `tg_gate` on the netlist of `make synth-tg`, through its testbench |
+| `make gate-reset-tg` | the netlist of `make synth-tg` from unknown state in Icarus, control outputs known after reset |
 
