@@ -108,10 +108,10 @@ gate-sim-tg: gate-flops
 	VERILATOR=$(VERILATOR) $(PYTHON) dv/tg/run_cases.py --build $(GATE_TG_BUILD) --rtl $(GATE_TG_BUILD)/gate.f \
 		--build-jobs $(GATE_SIM_JOBS) --vflags='-Wno-SPECIFYIGN' --seed $(SEED) --timeout $(GATE_TG_TIMEOUT) \
 		--known /dev/null -j 1 $(GATE_TG_CASE)
-	@awk '$$1 ~ /^(apb|take|ev|ref|res|fix|irq)$$/ { count[$$1]++ } $$1 == "end" { cycles = $$2 } \
-	  END { printf "gate-sim-tg: %s checked over %d cycles: %d apb, %d take, %d ev, %d ref, %d res, %d fix, %d irq\n", \
+	@awk '$$1 ~ /^(apb|take|ev|ref|res|trig|fix|irq)$$/ { count[$$1]++ } $$1 == "end" { cycles = $$2 } \
+	  END { printf "gate-sim-tg: %s checked over %d cycles: %d apb, %d take, %d ev, %d ref, %d res, %d trig, %d fix, %d irq\n", \
 	        "$(GATE_TG_CASE)", cycles, count["apb"], count["take"], count["ev"], count["ref"], count["res"], \
-	        count["fix"], count["irq"] }' $(GATE_TG_BUILD)/cases/$(GATE_TG_CASE).log
+	        count["trig"], count["fix"], count["irq"] }' $(GATE_TG_BUILD)/cases/$(GATE_TG_CASE).log
 
 # ----------------------------------------------------------------------------
 # Timing generator reset from unknown state, Icarus

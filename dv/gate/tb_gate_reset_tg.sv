@@ -52,6 +52,7 @@ module tb_gate_reset_tg;
   wire  [         EVENT_W-1:0] ref_event;
   logic [RETURNS*RETURN_W-1:0] returns;
   wire  [       FIXTURE_W-1:0] fixture;
+  wire                         trig;
   wire                         irq;
 
   tmu_tg_top u_dut (
@@ -78,13 +79,14 @@ module tb_gate_reset_tg;
       .ref_event_o(ref_event),
       .return_i   (returns),
       .fixture_o  (fixture),
+      .trig_o     (trig),
       .irq_o      (irq)
   );
 
   // ==========================================================================
   // Checks
   // ==========================================================================
-  localparam int unsigned SINGLE_BITS = 6;
+  localparam int unsigned SINGLE_BITS = 7;
   localparam int unsigned CHECKED_BITS = SINGLE_BITS + FIXTURE_W + 1 + EVENTS;
 
   string       bit_name       [CHECKED_BITS];
@@ -113,6 +115,7 @@ module tb_gate_reset_tg;
     check_bit("res_valid_o", res_valid, 3, cycle);
     check_bit("res_last_o", res_last, 4, cycle);
     check_bit("irq_o", irq, 5, cycle);
+    check_bit("trig_o", trig, 6, cycle);
     index = SINGLE_BITS;
     for (int bit_index = 0; bit_index < FIXTURE_W; bit_index++) begin
       check_bit($sformatf("fixture_o[%0d]", bit_index), fixture[bit_index], index, cycle);

@@ -2326,7 +2326,8 @@ def gate_sets(case, inst):
 def case_gate():
     case = Case("tg_gate", ["Gate-level run: instance 1 drives and compares in every format with edge strobes and",
                             "windows while instance 0 calibrates with 16 samples, then instance 0 runs on its new",
-                            "deskews."], seed=41, jitter=2000)
+                            "deskews. Every third vector of instance 1 and every fifth of instance 0 has TRIG."],
+                seed=41, jitter=2000)
     random_skews(case, 0, seeded_rng("tg_gate"))
     for inst in (0, 1):
         case.write(inst, IRQ_EN, 0xFF)
@@ -2339,7 +2340,7 @@ def case_gate():
         for index in range(3):
             vectors.append((tset, [(CL, CH, CM)[(index + pin + tset) % 3] for pin in range(PINS)], False))
     vectors.append((0, all_pins(D0), True))
-    case.arm(1, vectors)
+    case.arm(1, vectors, trig=range(0, len(vectors), 3))
     start = case.start_by_write(1)
     tracker = case.plan(1, start, vectors)
     wanted = compare_levels(vectors, range(PINS))
@@ -2357,7 +2358,7 @@ def case_gate():
     roles = ["drive"] * 4 + ["compare"] * 4
     rng = seeded_rng("tg_gate_vectors")
     vectors = [(index % 8, random_codes(rng, roles), index == 47) for index in range(48)]
-    case.arm(0, vectors)
+    case.arm(0, vectors, trig=range(1, len(vectors), 5))
     start = case.start_by_write(0)
     constant_devices(case, 0, {4: HIGH, 5: LOW, 6: MID, 7: HIGH})
     tracker = case.plan(0, start, vectors)
