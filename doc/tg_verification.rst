@@ -831,8 +831,9 @@ numbers refer to the Timing Generator Interface Specification.
        except the C0 window openings. Measured by ``target-tg-cal``
    * - ``tg_gate``
      - every format with edge strobes and windows on one instance while the
-       other calibrates with 16 samples and then runs on its new deskews. Run
-       on the netlist by ``gate-sim-tg`` (section 12.1)
+       other calibrates with 16 samples and then runs on its new deskews,
+       with TRIG on some vectors of both runs. Run on the netlist by
+       ``gate-sim-tg`` (section 12.1)
 
 8.1 Random Stress
 -----------------
@@ -1516,6 +1517,8 @@ following runs:
   jitter, calibrates with CAL_SAMPLES 0 (16 samples) and CAL_PERIOD 12,
   which takes 14,256 clocks. It then runs 48 random vectors over the same
   sets on the deskews that the calibration wrote.
+- Every third vector of instance 1 and every fifth vector of instance 0 has
+  TRIG set, which gives 21 pulses on ``trig_o``.
 - Both instances read back their status and counters, and instance 0 reads
   every CAL_STATUS and deskew register.
 
@@ -1562,6 +1565,8 @@ the events are data and are not checked.
      - 2
    * - ``irq_o``
      - 1
+   * - ``trig_o``
+     - 1
    * - ``fixture_o``
      - 2
    * - valid bit of ``ref_event_o``
@@ -1569,7 +1574,7 @@ the events are data and are not checked.
    * - valid bit of every ``event_o[p][c]``
      - 48
    * - total
-     - 57
+     - 58
 
 The run passes only on a log line that starts with ``gate-reset-tg: PASS``.
 It is allowed ``GATE_RESET_TIMEOUT`` seconds (1,800 by default).
@@ -1577,7 +1582,7 @@ It is allowed ``GATE_RESET_TIMEOUT`` seconds (1,800 by default).
 12.3 Results
 ------------
 
-The results in the following table were taken on the netlist of 132,327
+The results in the following table were taken on the netlist of 130,588
 cells and eight macros that ``make synth-tg`` wrote from this tree.
 
 .. list-table:: Gate-level results
@@ -1591,12 +1596,12 @@ cells and eight macros that ``make synth-tg`` wrote from this tree.
      - under 1 s
    * - ``gate-sim-tg``
      - pass, 1,026 APB accesses, 81 vectors taken, 20,712 events, 792
-       reference events, 81 results and 5 fixture and 4 interrupt values, as
-       predicted by the model over 17,777 cycles
-     - 47 min to build with ``GATE_SIM_JOBS=2`` at a load of about 40 on a
-       shared 8-core machine, and 12 s to simulate (about 1,400 clocks a
-       second for the two netlist copies)
+       reference events, 81 results, 21 trigger pulses and 5 fixture and 4
+       interrupt values, as predicted by the model over 17,777 cycles
+     - 46 min to build with ``GATE_SIM_JOBS=2`` at a load of about 45 on a
+       shared 8-core machine, and 31 s to simulate (18 s of CPU time for the
+       two netlist copies)
    * - ``gate-reset-tg``
-     - pass, all 57 control output bits known in 7 cycles in reset and 257
+     - pass, all 58 control output bits known in 7 cycles in reset and 257
        from the release
      - about 1.5 min, Icarus build included
