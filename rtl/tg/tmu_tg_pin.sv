@@ -6,6 +6,7 @@
 
 module tmu_tg_pin
   import tmu_tg_pkg::*;
+  import tmu_tg_pin_pkg::*;
 #(
   parameter int unsigned PIN = 0
 ) (
@@ -61,27 +62,6 @@ module tmu_tg_pin
   } timing_word_t;
 
   localparam int unsigned TIMING_W = $bits(timing_word_t);
-
-  typedef enum logic [1:0] {
-    EXPECT_LOW  = 2'd0,
-    EXPECT_HIGH = 2'd1,
-    EXPECT_MID  = 2'd2
-  } expect_e;
-
-  // Carried by a compare event from entry to its return
-  typedef struct packed {
-    logic             cal;
-    logic             window;
-    expect_e          expected;
-    logic [ROB_W-1:0] index;
-  } compare_tag_t;
-
-  localparam int unsigned TAG_W = $bits(compare_tag_t);
-
-  typedef struct packed {
-    logic         valid;
-    compare_tag_t tag;
-  } lane_record_t;
 
   typedef enum logic [1:0] {
     TABLE_IDLE  = 2'd0,
@@ -582,136 +562,37 @@ module tmu_tg_pin
   assign timing_err_o = timing_err_q;
 
   // ==========================================================================
-  // Compare lanes
+  // Compare lanes and outcomes
   // ==========================================================================
-  lane_record_t [TG_LANES-1:0][RETURN_LAT-1:0] record_q;
-  logic         [TG_LANES-1:0][     SEQ_W-1:0] due_vector_q;
-  logic         [TG_LANES-1:0]                 fired;
-  logic         [TG_LANES-1:0]                 due;
-  logic         [TG_LANES-1:0]                 pass;
-  logic                                        checking;
-  compare_tag_t [TG_LANES-1:0]                 fired_tag;
-  compare_tag_t [TG_LANES-1:0]                 due_tag;
-
-  assign fired[LANE_C0] = queue_event[CH_C0].valid && (queue_event[CH_C0].action == ACT_STROBE);
-  assign fired[LANE_C1] = queue_event[CH_C1].valid && (queue_event[CH_C1].action != ACT_OPEN);
-
-  assign checking       = ((state_i == ST_RUNNING) || (state_i == ST_CALIBRATING)) && !abort_i;
-
-  always_comb begin
-    for (int lane = 0; lane < TG_LANES; lane++) begin
-      fired_tag[lane] = compare_tag_t'(lane_tag[lane]);
-      due[lane]       = record_q[lane][RETURN_LAT-1].valid;
-      due_tag[lane]   = record_q[lane][RETURN_LAT-1].tag;
-      unique case (due_tag[lane].expected)
-        EXPECT_HIGH: pass[lane] = return_i[lane].high && !return_i[lane].low;
-        EXPECT_MID:  pass[lane] = !return_i[lane].high && !return_i[lane].low;
-        default:     pass[lane] = return_i[lane].low && !return_i[lane].high;
-      endcase
-      if (due_tag[lane].window && return_i[lane].glitch) begin
-        pass[lane] = 1'b0;
-      end
-    end
-  end
-
-  // Fired compares, due RETURN_LAT cycles later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_q <= '0;
-    end else if (abort_i) begin
-      record_q <= '0;
-    end else begin
-      for (int lane = 0; lane < TG_LANES; lane++) begin
-        record_q[lane][0] <= '{valid: fired[lane], tag: fired_tag[lane]};
-        for (int stage = 1; stage < RETURN_LAT; stage++) begin
-          record_q[lane][stage] <= record_q[lane][stage-1];
-        end
-      end
-    end
-  end
-
-  // Vector number of the compare due next cycle. At most ROB_DEPTH vectors
-  // are outstanding, so the reorder index and the latest issue give it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      due_vector_q <= '0;
-    end else begin
-      for (int lane = 0; lane < TG_LANES; lane++) begin
-        due_vector_q[lane] <= latest_seq_q
-                              - SEQ_W'(ROB_W'(latest_seq_q[ROB_W-1:0]
-                                              - record_q[lane][RETURN_LAT-2].tag.index));
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Outcomes, samples and macro errors
-  // ==========================================================================
-  tg_outcome_t [TG_LANES-1:0] outcome_q;
-  tg_sample_t                 sample_q;
-  tg_error_t                  macro_err_q;
-  tg_error_t                  macro_err_d;
-  tg_sample_t                 sample_d;
-
-  always_comb begin
-    macro_err_d = '0;
-    sample_d    = '0;
-    for (int lane = TG_LANES - 1; lane >= 0; lane--) begin
-      if (checking && due[lane] && return_i[lane].valid && due_tag[lane].cal) begin
-        sample_d.valid = 1'b1;
-        sample_d.high  = return_i[lane].high;
-      end
-      if (checking && (due[lane] != return_i[lane].valid)) begin
-        macro_err_d.valid  = 1'b1;
-        macro_err_d.code   = ERR_MACRO;
-        macro_err_d.cause  = due[lane] ? CAUSE_MISSING : CAUSE_UNEXPECTED;
-        macro_err_d.pin    = PIN_ID;
-        macro_err_d.chan   = (lane == LANE_C0) ? CHAN_W'(CH_C0) : CHAN_W'(CH_C1);
-        macro_err_d.vector = due[lane] ? due_vector_q[lane] : '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outcome_q   <= '0;
-      sample_q    <= '0;
-      macro_err_q <= '0;
-    end else begin
-      for (int lane = 0; lane < TG_LANES; lane++) begin
-        outcome_q[lane].valid <= checking && due[lane] && return_i[lane].valid && !due_tag[lane].cal;
-        outcome_q[lane].index <= due_tag[lane].index;
-        outcome_q[lane].fail <= !pass[lane];
-      end
-      sample_q    <= sample_d;
-      macro_err_q <= macro_err_d;
-    end
-  end
-
-  assign outcome_o   = outcome_q;
-  assign sample_o    = sample_q;
-  assign macro_err_o = macro_err_q;
+  tmu_tg_lanes #(
+    .PIN(PIN)
+  ) u_lanes (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .state_i        (state_i),
+    .abort_i        (abort_i),
+    .compare_event_i(queue_event[CH_C1:CH_C0]),
+    .lane_tag_i     (lane_tag),
+    .latest_seq_i   (latest_seq_q),
+    .return_i       (return_i),
+    .outcome_o      (outcome_o),
+    .sample_o       (sample_o),
+    .macro_err_o    (macro_err_o)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
   logic any_event;
-  logic any_record;
   logic other_event;
 
   always_comb begin
     any_event   = 1'b0;
     other_event = 1'b0;
-    any_record  = 1'b0;
     for (int chan = 0; chan < TG_CHANS; chan++) begin
       any_event |= event_o[chan].valid;
       if (chan != CH_E3) begin
         other_event |= event_o[chan].valid;
-      end
-    end
-    for (int lane = 0; lane < TG_LANES; lane++) begin
-      for (int stage = 0; stage < RETURN_LAT; stage++) begin
-        any_record |= record_q[lane][stage].valid;
       end
     end
   end
@@ -729,20 +610,8 @@ module tmu_tg_pin
   `TMU_ASSERT(a_abort_quiet, abort_i |-> ##2 !any_event, clk_i, rst_ni)
   `TMU_ASSERT(a_abort_no_error, abort_i |=> !timing_err_o.valid && !macro_err_o.valid, clk_i,
               rst_ni)
-  `TMU_ASSERT(a_abort_records, abort_i |=> !any_record, clk_i, rst_ni)
-  `TMU_ASSERT(a_record_strobe, record_q[LANE_C0][0].valid |-> !record_q[LANE_C0][0].tag.window,
-              clk_i, rst_ni)
-  `TMU_ASSERT(
-      a_lane_outcome,
-      checking && due[LANE_C0] && return_i[LANE_C0].valid |=> outcome_o[LANE_C0].valid || sample_o.valid,
-      clk_i, rst_ni)
-  `TMU_ASSERT(
-      a_one_sample_lane,
-      !(checking && due[LANE_C0] && due[LANE_C1] && due_tag[LANE_C0].cal && due_tag[LANE_C1].cal),
-      clk_i, rst_ni)
 
-
-  // Formats, compare modes and pin codes
+  // Formats and pin codes
   `TMU_COVER(c_format_nrz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
              ) && (old_word.format == FMT_NRZ), clk_i, rst_ni)
   `TMU_COVER(c_format_rz, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
@@ -751,35 +620,6 @@ module tmu_tg_pin
              ) && (old_word.format == FMT_RO), clk_i, rst_ni)
   `TMU_COVER(c_format_sbc, vector_q.valid && !vector_q.cal && is_drive(vector_q.code
              ) && (old_word.format == FMT_SBC), clk_i, rst_ni)
-  `TMU_COVER(
-      c_strobe_low,
-      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_LOW),
-      clk_i, rst_ni)
-  `TMU_COVER(
-      c_strobe_high,
-      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_HIGH),
-      clk_i, rst_ni)
-  `TMU_COVER(
-      c_strobe_mid,
-      checking && due[LANE_C0] && return_i[LANE_C0].valid && !due_tag[LANE_C0].cal && (due_tag[LANE_C0].expected == EXPECT_MID),
-      clk_i, rst_ni)
-  `TMU_COVER(c_strobe_fail, outcome_q[LANE_C0].valid && outcome_q[LANE_C0].fail, clk_i, rst_ni)
-  `TMU_COVER(
-      c_window_low,
-      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_LOW),
-      clk_i, rst_ni)
-  `TMU_COVER(
-      c_window_high,
-      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_HIGH),
-      clk_i, rst_ni)
-  `TMU_COVER(
-      c_window_mid,
-      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && (due_tag[LANE_C1].expected == EXPECT_MID),
-      clk_i, rst_ni)
-  `TMU_COVER(
-      c_window_glitch,
-      checking && due[LANE_C1] && return_i[LANE_C1].valid && due_tag[LANE_C1].window && return_i[LANE_C1].glitch,
-      clk_i, rst_ni)
   `TMU_COVER(c_mask_off,
              vector_q.valid && !vector_q.cal && (vector_q.code == PIN_MASK) && drive_on_q, clk_i,
              rst_ni)
@@ -807,16 +647,12 @@ module tmu_tg_pin
       vector_q.valid && !vector_q.cal && place[CH_C0] && (deskew_q[CH_C0] == DESKEW_W'(DESKEW_MAX)),
       clk_i, rst_ni)
 
-  // Error causes
+  // Timing error causes
   `TMU_COVER(c_timing_order, timing_err_d.valid && (timing_err_d.cause == CAUSE_ORDER), clk_i,
              rst_ni)
   `TMU_COVER(c_timing_full, timing_err_d.valid && (timing_err_d.cause == CAUSE_FULL), clk_i, rst_ni)
   `TMU_COVER(c_timing_window, timing_err_d.valid && (timing_err_d.cause == CAUSE_WINDOW), clk_i,
              rst_ni)
-  `TMU_COVER(c_unexpected_c0, checking && !due[LANE_C0] && return_i[LANE_C0].valid, clk_i, rst_ni)
-  `TMU_COVER(c_unexpected_c1, checking && !due[LANE_C1] && return_i[LANE_C1].valid, clk_i, rst_ni)
-  `TMU_COVER(c_missing_c0, checking && due[LANE_C0] && !return_i[LANE_C0].valid, clk_i, rst_ni)
-  `TMU_COVER(c_missing_c1, checking && due[LANE_C1] && !return_i[LANE_C1].valid, clk_i, rst_ni)
 
   // Calibration sample vector of a pin whose C0 search was not written
   `TMU_COVER(

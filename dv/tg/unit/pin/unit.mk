@@ -6,9 +6,11 @@ UNIT_TESTS += test-tg-pin
 
 TG_PIN_BUILD := $(BUILD)/tg_pin
 TG_PIN_SRCS  := rtl/tg/tmu_tg_pkg.sv \
+                rtl/tg/tmu_tg_pin_pkg.sv \
                 rtl/cells/tmu_ram_1p.sv \
                 rtl/tg/tmu_tg_event_queue.sv \
                 rtl/tg/tmu_tg_edge_calc.sv \
+                rtl/tg/tmu_tg_lanes.sv \
                 rtl/tg/tmu_tg_pin.sv \
                 dv/tg/unit/pin/tb_tg_pin.sv
 
