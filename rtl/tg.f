@@ -8,6 +8,7 @@ rtl/tg/tmu_tg_event_queue.sv
 rtl/tg/tmu_tg_edge_calc.sv
 rtl/tg/tmu_tg_lanes.sv
 rtl/tg/tmu_tg_pin.sv
+rtl/tg/tmu_tg_record.sv
 rtl/tg/tmu_tg_regs.sv
 rtl/tg/tmu_tg_period.sv
 rtl/tg/tmu_tg_result.sv

@@ -146,27 +146,6 @@ module tmu_tg_regs
   localparam int unsigned IRQ_CAL_NOT_FOUND = 6;
   localparam int unsigned IRQ_CAL_RANGE = 7;
 
-  // Error sources in the order of the top
-  localparam int unsigned SRC_UNDERRUN = 0;
-  localparam int unsigned SRC_ABORT = 1;
-  localparam int unsigned SRC_ROB = 2;
-  localparam int unsigned SRC_TIMING = 3;
-  localparam int unsigned SRC_MACRO = SRC_TIMING + TG_PINS;
-  localparam int unsigned SRC_CAL = SRC_MACRO + TG_PINS;
-  localparam int unsigned SRC_COUNT = SRC_CAL + TG_PINS;
-
-  // Selection ranks, highest priority first
-  localparam int unsigned RANK_UNDERRUN = 0;
-  localparam int unsigned RANK_TIMING_FIRST = 1;
-  localparam int unsigned RANK_ROB = 2;
-  localparam int unsigned RANK_TIMING_LATE = 3;
-  localparam int unsigned RANK_TIMING = 4;
-  localparam int unsigned RANK_MACRO = RANK_TIMING + TG_PINS - 1;
-  localparam int unsigned RANK_ABORT = RANK_MACRO + TG_PINS;
-  localparam int unsigned RANK_CAL_NOT_FOUND = RANK_ABORT + 1;
-  localparam int unsigned RANK_CAL_RANGE = RANK_CAL_NOT_FOUND + TG_PINS;
-  localparam int unsigned RANKS = RANK_CAL_RANGE + TG_PINS;
-
   // ==========================================================================
   // Register layouts
   // ==========================================================================
@@ -192,14 +171,6 @@ module tmu_tg_regs
     logic [22:0]        reserved_30_8;
     logic [TG_PINS-1:0] mask;
   } first_fail_reg_t;
-
-  typedef struct packed {
-    err_code_e         code;
-    logic [3:0]        cause;
-    logic [PIN_W-1:0]  pin;
-    logic [CHAN_W-1:0] chan;
-    logic [SEQ_W-1:0]  vector;
-  } err_record_t;
 
   // ==========================================================================
   // Signals
@@ -261,28 +232,17 @@ module tmu_tg_regs
   logic                                                ref_enable_q;
 
   logic                                                counts_clear;
-  logic                                                result_fail;
-  logic            [        SEQ_W-1:0]                 vector_count_d;
-  logic            [        SEQ_W-1:0]                 vector_count_q;
-  logic            [        SEQ_W-1:0]                 result_count_d;
-  logic            [        SEQ_W-1:0]                 result_count_q;
-  logic            [        SEQ_W-1:0]                 fail_count_d;
-  logic            [        SEQ_W-1:0]                 fail_count_q;
-  logic                                                first_fail_valid_d;
-  logic                                                first_fail_valid_q;
-  logic            [      TG_PINS-1:0]                 first_fail_mask_d;
-  logic            [      TG_PINS-1:0]                 first_fail_mask_q;
-  logic            [        SEQ_W-1:0]                 first_fail_vector_d;
-  logic            [        SEQ_W-1:0]                 first_fail_vector_q;
-
-  logic            [        RANKS-1:0]                 rank_req;
-  logic            [        RANKS-1:0]                 rank_grant;
-  logic            [  ERR_SOURCES-1:0]                 source_grant;
-  logic                                                timing_before_rob;
-  tg_error_t                                           err_new;
-  logic                                                err_new_valid;
-  err_record_t                                         err_d;
-  err_record_t                                         err_q;
+  logic            [        SEQ_W-1:0]                 vector_count;
+  logic            [        SEQ_W-1:0]                 result_count;
+  logic            [        SEQ_W-1:0]                 fail_count;
+  logic                                                first_fail_valid;
+  logic            [      TG_PINS-1:0]                 first_fail_mask;
+  logic            [        SEQ_W-1:0]                 first_fail_vector;
+  err_code_e                                           err_code;
+  logic            [              3:0]                 err_cause;
+  logic            [        PIN_W-1:0]                 err_pin;
+  logic            [       CHAN_W-1:0]                 err_chan;
+  logic            [        SEQ_W-1:0]                 err_vector;
 
   logic            [        IRQ_W-1:0]                 irq_event;
   logic            [        IRQ_W-1:0]                 irq_en_d;
@@ -563,139 +523,34 @@ module tmu_tg_regs
   end
 
   // ==========================================================================
-  // Counts and first fail
+  // Counts, first fail and error record
   // ==========================================================================
 
   // Cleared by an accepted ARM or CAL_ARM, then counted
   assign counts_clear = cmd_o.arm || cmd_o.cal_arm;
-  assign result_fail  = res_valid_i && (res_data_i.fail != '0);
 
-  // The increments start from the flops, and the clear selects late
-  always_comb begin
-    vector_count_d      = vector_count_q + SEQ_W'(issue_valid_i);
-    result_count_d      = result_count_q + SEQ_W'(res_valid_i);
-    fail_count_d        = fail_count_q + SEQ_W'(result_fail);
-    first_fail_valid_d  = first_fail_valid_q;
-    first_fail_mask_d   = first_fail_mask_q;
-    first_fail_vector_d = first_fail_vector_q;
-    if (result_fail && !first_fail_valid_q) begin
-      first_fail_valid_d  = 1'b1;
-      first_fail_mask_d   = res_data_i.fail;
-      first_fail_vector_d = result_count_q;
-    end
-
-    if (counts_clear) begin
-      vector_count_d      = SEQ_W'(issue_valid_i);
-      result_count_d      = SEQ_W'(res_valid_i);
-      fail_count_d        = SEQ_W'(result_fail);
-      first_fail_valid_d  = result_fail;
-      first_fail_mask_d   = result_fail ? res_data_i.fail : '0;
-      first_fail_vector_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vector_count_q      <= '0;
-      result_count_q      <= '0;
-      fail_count_q        <= '0;
-      first_fail_valid_q  <= 1'b0;
-      first_fail_mask_q   <= '0;
-      first_fail_vector_q <= '0;
-    end else begin
-      vector_count_q      <= vector_count_d;
-      result_count_q      <= result_count_d;
-      fail_count_q        <= fail_count_d;
-      first_fail_valid_q  <= first_fail_valid_d;
-      first_fail_mask_q   <= first_fail_mask_d;
-      first_fail_vector_q <= first_fail_vector_d;
-    end
-  end
-
-  // ==========================================================================
-  // Error record
-  // ==========================================================================
-
-  // The ranks follow code, then pin. Each source has a fixed code and pin,
-  // except that the reorder buffer and pin 0 share code and pin, so their
-  // order also needs the channel and cause.
-  assign timing_before_rob = ({errors_i[SRC_TIMING].chan, errors_i[SRC_TIMING].cause} <
-                              {errors_i[SRC_ROB].chan, errors_i[SRC_ROB].cause});
-
-  always_comb begin
-    rank_req                    = '0;
-    rank_req[RANK_UNDERRUN]     = errors_i[SRC_UNDERRUN].valid;
-    rank_req[RANK_TIMING_FIRST] = errors_i[SRC_TIMING].valid && timing_before_rob;
-    rank_req[RANK_ROB]          = errors_i[SRC_ROB].valid;
-    rank_req[RANK_TIMING_LATE]  = errors_i[SRC_TIMING].valid && !timing_before_rob;
-    rank_req[RANK_ABORT]        = errors_i[SRC_ABORT].valid;
-    for (int pin = 1; pin < TG_PINS; pin++) begin
-      rank_req[RANK_TIMING+pin-1] = errors_i[SRC_TIMING+pin].valid;
-    end
-    for (int pin = 0; pin < TG_PINS; pin++) begin
-      rank_req[RANK_MACRO+pin] = errors_i[SRC_MACRO+pin].valid;
-      rank_req[RANK_CAL_NOT_FOUND+pin] = errors_i[SRC_CAL+pin].valid &&
-                                         (errors_i[SRC_CAL+pin].code == ERR_CAL_NOT_FOUND);
-      rank_req[RANK_CAL_RANGE+pin] = errors_i[SRC_CAL+pin].valid &&
-                                     (errors_i[SRC_CAL+pin].code == ERR_CAL_RANGE);
-    end
-  end
-
-  // First request wins
-  always_comb begin
-    logic taken;
-    taken      = 1'b0;
-    rank_grant = '0;
-    for (int rank = 0; rank < RANKS; rank++) begin
-      rank_grant[rank] = rank_req[rank] && !taken;
-      taken            = taken || rank_req[rank];
-    end
-  end
-
-  always_comb begin
-    source_grant               = '0;
-    source_grant[SRC_UNDERRUN] = rank_grant[RANK_UNDERRUN];
-    source_grant[SRC_ABORT]    = rank_grant[RANK_ABORT];
-    source_grant[SRC_ROB]      = rank_grant[RANK_ROB];
-    source_grant[SRC_TIMING]   = rank_grant[RANK_TIMING_FIRST] || rank_grant[RANK_TIMING_LATE];
-    for (int pin = 1; pin < TG_PINS; pin++) begin
-      source_grant[SRC_TIMING+pin] = rank_grant[RANK_TIMING+pin-1];
-    end
-    for (int pin = 0; pin < TG_PINS; pin++) begin
-      source_grant[SRC_MACRO+pin] = rank_grant[RANK_MACRO+pin];
-      source_grant[SRC_CAL+pin]   = rank_grant[RANK_CAL_NOT_FOUND+pin] ||
-                                    rank_grant[RANK_CAL_RANGE+pin];
-    end
-  end
-
-  // One-hot select of the winning report
-  always_comb begin
-    err_new = '0;
-    for (int source = 0; source < ERR_SOURCES; source++) begin
-      err_new = err_new | (errors_i[source] & {$bits(tg_error_t) {source_grant[source]}});
-    end
-  end
-
-  assign err_new_valid = (rank_req != '0);
-
-  always_comb begin
-    err_d = counts_clear ? '0 : err_q;
-    if (err_new_valid && (err_d.code == ERR_NONE)) begin
-      err_d.code   = err_new.code;
-      err_d.cause  = err_new.cause;
-      err_d.pin    = err_new.pin;
-      err_d.chan   = err_new.chan;
-      err_d.vector = err_new.vector;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= err_d;
-    end
-  end
+  tmu_tg_record #(
+    .ERR_SOURCES(ERR_SOURCES)
+  ) u_record (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .counts_clear_i     (counts_clear),
+    .issue_valid_i      (issue_valid_i),
+    .res_valid_i        (res_valid_i),
+    .res_data_i         (res_data_i),
+    .errors_i           (errors_i),
+    .vector_count_o     (vector_count),
+    .result_count_o     (result_count),
+    .fail_count_o       (fail_count),
+    .first_fail_valid_o (first_fail_valid),
+    .first_fail_mask_o  (first_fail_mask),
+    .first_fail_vector_o(first_fail_vector),
+    .err_code_o         (err_code),
+    .err_cause_o        (err_cause),
+    .err_pin_o          (err_pin),
+    .err_chan_o         (err_chan),
+    .err_vector_o       (err_vector)
+  );
 
   // ==========================================================================
   // Interrupts
@@ -758,14 +613,14 @@ module tmu_tg_regs
     status_value.end_taken = end_taken_i;
 
     err_info_value         = '0;
-    err_info_value.code    = err_q.code;
-    err_info_value.cause   = err_q.cause;
-    err_info_value.pin     = err_q.pin;
-    err_info_value.chan    = err_q.chan;
+    err_info_value.code    = err_code;
+    err_info_value.cause   = err_cause;
+    err_info_value.pin     = err_pin;
+    err_info_value.chan    = err_chan;
 
     first_fail_value       = '0;
-    first_fail_value.valid = first_fail_valid_q;
-    first_fail_value.mask  = first_fail_mask_q;
+    first_fail_value.valid = first_fail_valid;
+    first_fail_value.mask  = first_fail_mask;
   end
 
   always_comb begin
@@ -775,12 +630,12 @@ module tmu_tg_regs
     single_value[SEL_IRQ_EN]       = APB_DATA_W'(irq_en_q);
     single_value[SEL_IRQ_FLAGS]    = APB_DATA_W'(irq_flags_q);
     single_value[SEL_ERR_INFO]     = err_info_value;
-    single_value[SEL_ERR_VECTOR]   = err_q.vector;
-    single_value[SEL_VECTOR_COUNT] = vector_count_q;
-    single_value[SEL_RESULT_COUNT] = result_count_q;
-    single_value[SEL_FAIL_COUNT]   = fail_count_q;
+    single_value[SEL_ERR_VECTOR]   = err_vector;
+    single_value[SEL_VECTOR_COUNT] = vector_count;
+    single_value[SEL_RESULT_COUNT] = result_count;
+    single_value[SEL_FAIL_COUNT]   = fail_count;
     single_value[SEL_FIRST_FAIL]   = first_fail_value;
-    single_value[SEL_FIRST_FAIL_V] = first_fail_vector_q;
+    single_value[SEL_FIRST_FAIL_V] = first_fail_vector;
     single_value[SEL_CAL_PERIOD]   = APB_DATA_W'(cal_period_q);
     single_value[SEL_CAL_SAMPLES]  = APB_DATA_W'(cal_samples_q);
     single_value[SEL_CAL_NOM_CMP]  = APB_DATA_W'(cal_nom_cmp_q);
@@ -809,15 +664,9 @@ module tmu_tg_regs
     end
   end
 
-  // Result fields other than the fail mask are not counted
-  logic unused_result;
-  assign unused_result = ^{res_data_i.error, res_data_i.seq, res_data_i.compared};
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `TMU_ASSERT_INIT(a_source_count, ERR_SOURCES == SRC_COUNT)
-
   // APB protocol
   `TMU_ASSERT(a_penable_needs_psel, penable_i |-> psel_i, clk_i, rst_ni)
   `TMU_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
@@ -850,50 +699,10 @@ module tmu_tg_regs
   `TMU_ASSERT(a_cal_regs_held, cal_busy |=> $stable(cal_cfg_o), clk_i, rst_ni)
   `TMU_ASSERT(a_cal_period_range, cal_period_q >= CAL_PERIOD_W'(CAL_PERIOD_MIN), clk_i, rst_ni)
   `TMU_ASSERT(a_cal_samples_range, cal_samples_q <= CAL_SAMPLES_W'(CAL_SAMPLES_MAX), clk_i, rst_ni)
-  `TMU_ASSERT(a_err_code_known, err_q.code <= ERR_CAL_RANGE, clk_i, rst_ni)
-  `TMU_ASSERT(a_first_fail_mask, first_fail_valid_q == (first_fail_mask_q != '0), clk_i, rst_ni)
-  `TMU_ASSERT(a_first_fail_counted, (fail_count_q != '0) |-> first_fail_valid_q, clk_i, rst_ni)
   `TMU_ASSERT(a_irq_follows_flags, irq_o == $past((irq_flags_q & irq_en_q) != '0), clk_i, rst_ni)
-  `TMU_ASSERT(a_grant_one_hot, $onehot0(rank_grant), clk_i, rst_ni)
-  `TMU_ASSERT(a_grant_source_one_hot, $onehot0(source_grant), clk_i, rst_ni)
-
-  // Reports of each source carry the code and pin that the ranking assumes
-  `TMU_ASSERT(a_underrun_source,
-              errors_i[SRC_UNDERRUN].valid |-> errors_i[SRC_UNDERRUN].code == ERR_UNDERRUN, clk_i,
-              rst_ni)
-  `TMU_ASSERT(a_abort_source, errors_i[SRC_ABORT].valid |-> errors_i[SRC_ABORT].code == ERR_ABORT,
-              clk_i, rst_ni)
-  `TMU_ASSERT(
-      a_rob_source,
-      errors_i[SRC_ROB].valid |-> errors_i[SRC_ROB].code == ERR_TIMING && errors_i[SRC_ROB].cause == CAUSE_ROB_FULL && errors_i[SRC_ROB].pin == '0,
-      clk_i, rst_ni)
-
-  for (genvar pin = 0; pin < TG_PINS; pin++) begin : g_source_check
-    `TMU_ASSERT(a_timing_source,
-                errors_i[SRC_TIMING+pin].valid |->
-                errors_i[SRC_TIMING+pin].code == ERR_TIMING &&
-                errors_i[SRC_TIMING+pin].pin == PIN_W'(pin),
-                clk_i, rst_ni)
-    `TMU_ASSERT(a_macro_source,
-                errors_i[SRC_MACRO+pin].valid |->
-                errors_i[SRC_MACRO+pin].code == ERR_MACRO &&
-                errors_i[SRC_MACRO+pin].pin == PIN_W'(pin),
-                clk_i, rst_ni)
-    `TMU_ASSERT(a_cal_source,
-                errors_i[SRC_CAL+pin].valid |->
-                (errors_i[SRC_CAL+pin].code == ERR_CAL_NOT_FOUND ||
-                 errors_i[SRC_CAL+pin].code == ERR_CAL_RANGE) &&
-                errors_i[SRC_CAL+pin].pin == PIN_W'(pin),
-                clk_i, rst_ni)
-  end
 
   `TMU_COVER(c_table_wait, table_req_o.valid && !pready_o, clk_i, rst_ni)
   `TMU_COVER(c_irq_clear_and_set, write_sel[SEL_IRQ_FLAGS] && (irq_event != '0), clk_i, rst_ni)
-  `TMU_COVER(c_errors_meet, !$onehot0(rank_req), clk_i, rst_ni)
-  `TMU_COVER(c_timing_before_rob, rank_grant[RANK_TIMING_FIRST] && rank_req[RANK_ROB], clk_i,
-             rst_ni)
-
-  `TMU_COVER(c_abort_with_error, errors_i[SRC_ABORT].valid && !$onehot(rank_req), clk_i, rst_ni)
   `TMU_COVER(c_access_after_reset, access && !$past(pready_q), clk_i, rst_ni)
   `TMU_COVER(c_write_no_strobe, access && pwrite_i && (pstrb_i == '0), clk_i, rst_ni)
   `TMU_COVER(c_drain_table_refused, access && busy_error && (state_i == ST_DRAINING), clk_i, rst_ni)
