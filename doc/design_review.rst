@@ -678,3 +678,12 @@ the random stress cases found the following faults. Each was fixed, and its case
        when it is the abort cycle, and the assertion allows it (section
        11.1).
      - ``tg_probe_fixture_abort_e0``
+   * - The pin slice held 685 lines of logic and the register file 713, past
+       the house limit of about 600.
+     - minor
+     - The compare lanes, outcomes and macro errors moved to
+       ``tmu_tg_lanes``, and the counts, first fail and error record to
+       ``tmu_tg_record``. The pin slice holds 542 lines of logic and the
+       register file 555.
+     - eqy of both units against their form before the move,
+       ``test-tg-pin``, mutants M02, M06 and M13 on their moved lines

@@ -1340,6 +1340,15 @@ row whose line no longer exists, or whose mutated tree does not elaborate,
 leaves the table for ``dv/tg/mutants/removed.tsv``, and further draws only
 add rows. No row has left so far.
 
+After the draw, the compare lanes, outcomes and macro errors of the pin slice
+were moved into ``tmu_tg_lanes``, and the counts, first fail and error record
+of the register file into ``tmu_tg_record``. Rows M02 and M06 moved with
+their lines to the first and M13 to the second, and they are counted above
+under the unit they were drawn from. eqy proved ``tmu_tg_pin`` and
+``tmu_tg_regs``, each flattened, equal to the same unit before the move, with
+the moved signals matched to their old names (2,693 and 1,706 partitions, no
+failure), and the same check failed on the register file with M13 applied.
+
 11.2 Targets
 ------------
 
