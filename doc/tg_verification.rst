@@ -1414,7 +1414,7 @@ given there. The results are given in the following table.
        with ``JOBS=6`` at a load of about 12.
 
 eqy cannot prove M05 because it matches the tied tag inputs of the four
-drive queues by name. It proves 2,739 of the 2,747 partitions of
+drive queues by name. It proves 2,888 of the 2,896 partitions of
 ``tmu_tg_pin`` equal, and the eight left are those inputs. M23 is equal only
 in the context of the block, because the result unit alone takes its state
 as a free input.
