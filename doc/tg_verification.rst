@@ -1391,6 +1391,15 @@ row whose line no longer exists, or whose mutated tree does not elaborate,
 leaves the table for ``dv/tg/mutants/removed.tsv``, and further draws only
 add rows. No row has left so far.
 
+After the draw, the compare lanes, outcomes and macro errors of the pin slice
+were moved into ``tmu_tg_lanes``, and the counts, first fail and error record
+of the register file into ``tmu_tg_record``. Rows M02 and M06 moved with
+their lines to the first and M13 to the second, and they are counted above
+under the unit they were drawn from. eqy proved ``tmu_tg_pin`` and
+``tmu_tg_regs``, each flattened, equal to the same unit before the move, with
+the moved signals matched to their old names (2,693 and 1,706 partitions, no
+failure), and the same check failed on the register file with M13 applied.
+
 11.2 Targets
 ------------
 
@@ -1456,7 +1465,7 @@ given there. The results are given in the following table.
        with ``JOBS=6`` at a load of about 12.
 
 eqy cannot prove M05 because it matches the tied tag inputs of the four
-drive queues by name. It proves 2,739 of the 2,747 partitions of
+drive queues by name. It proves 2,888 of the 2,896 partitions of
 ``tmu_tg_pin`` equal, and the eight left are those inputs. M23 is equal only
 in the context of the block, because the result unit alone takes its state
 as a free input.
