@@ -29,6 +29,7 @@ ci: lint elab formal coverage coverage-tg test mutants mutants-tg
 UNIT_TESTS :=
 TOP_TESTS  :=
 -include dv/unit/*/unit.mk
+TMU_UNIT_TESTS := $(UNIT_TESTS)
 -include dv/tb/top.mk
 -include dv/tests/targets.mk
 -include dv/coverage/coverage.mk

@@ -3,10 +3,10 @@
 # ============================================================================
 
 COV_DIR        ?= $(BUILD)/cov
-COV_JOBS       ?= 3
+COV_JOBS       ?= $(shell echo $$((($(JOBS) + 1) / 2)))
 COV_BUILD_JOBS ?= 2
-COV_TOP_JOBS   ?= 4
-COV_TIMEOUT_S  ?= 900
+COV_TOP_JOBS   ?= $(JOBS)
+COV_TIMEOUT_S  ?= 3600
 COV_MIN        ?= 90
 COV_VFLAGS     := --coverage-line --coverage-user
 
@@ -24,7 +24,7 @@ coverage:
 	touch $(COV_DIR)/started
 	@echo "coverage: unit tests into $(COV_DIR)/unit, top-level cases into $(COV_DIR)/top"
 	{ timeout $(COV_TIMEOUT_S) $(MAKE) --no-print-directory -k -j $(COV_JOBS) \
-	    BUILD=$(COV_DIR)/unit 'VSIM_FLAGS=$(COV_VSIM_FLAGS)' 'VSIM_RUN=$(COV_VSIM_RUN)' unit; \
+	    BUILD=$(COV_DIR)/unit 'VSIM_FLAGS=$(COV_VSIM_FLAGS)' 'VSIM_RUN=$(COV_VSIM_RUN)' $(TMU_UNIT_TESTS); \
 	  echo "exit $$?"; } > $(COV_DIR)/unit.log 2>&1 & \
 	{ mkdir -p $(COV_DIR)/reps/cases && \
 	  $(PYTHON) dv/model/gen_cases.py --reps-max --out $(COV_DIR)/reps/cases && \
@@ -37,6 +37,6 @@ coverage:
 	    --vflags '$(COV_VFLAGS)' --cov-dir $(COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(COV_DIR)/top.log 2>&1; \
 	wait; \
-	$(PYTHON) scripts/coverage_report.py $(COV_DIR) --unit-tests '$(UNIT_TESTS)' --min $(COV_MIN) \
+	$(PYTHON) scripts/coverage_report.py $(COV_DIR) --unit-tests '$(TMU_UNIT_TESTS)' --min $(COV_MIN) \
 	    2>&1 | tee $(COV_DIR)/report.txt; \
 	exit $${PIPESTATUS[0]}

@@ -6,7 +6,7 @@ TOP_TESTS += test-top
 
 # Case names to run (default every case) and parallel simulations
 TOP_CASES ?=
-TOP_JOBS  ?= 4
+TOP_JOBS  ?= $(JOBS)
 
 .PHONY: test-top
 test-top:

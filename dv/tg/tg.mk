@@ -6,7 +6,7 @@ TOP_TESTS += test-tg
 
 # Case names to run (default every case) and parallel simulations
 TG_CASES ?=
-TG_JOBS  ?= 4
+TG_JOBS  ?= $(JOBS)
 
 # Case measured by each target run
 TG_RATE_CASE   ?= tg_rate
