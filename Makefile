@@ -20,8 +20,17 @@ VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 .PHONY: all ci lint elab test unit top formal mutants mutants-tg clean
 all: lint elab test
 
-# Everything CI runs on a landing
-ci: lint elab formal coverage coverage-tg test mutants mutants-tg
+# ----------------------------------------------------------------------------
+# Checks of each block
+# ----------------------------------------------------------------------------
+# A block adds its lint and elaboration targets here, and its CI steps as
+# make targets, each with a weight for its share of the cores. The coverage
+# target of a block runs its unit tests and top-level cases, so make ci runs
+# them there and not a second time.
+LINT_TARGETS := lint-tmu lint-tg
+ELAB_TARGETS := elab-tmu elab-tg
+CI_TMU       := coverage:3 mutants:3
+CI_TG        := coverage-tg:2 mutants-tg:3
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -44,30 +53,54 @@ unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
 test: unit top
 
-# Proofs at small sizes
+# Proofs at small sizes, side by side
 FORMAL_TESTS ?=
-formal: $(FORMAL_TESTS)
+formal:
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_TESTS)
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+# Every step runs in its own build folder with JOBS set to its share of
+# nproc. A weight of 0 gives a short step one job.
+CI_STEPS := lint:0 elab:0 formal:2 $(CI_TMU) $(CI_TG)
+
+ci:
+	bash scripts/ci.sh $(BUILD)/ci $(CI_STEPS)
 
 # ----------------------------------------------------------------------------
 # Lint and elaboration
 # ----------------------------------------------------------------------------
-lint:
+.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+lint: $(LINT_TARGETS)
+elab: $(ELAB_TARGETS)
+
+lint-tmu:
 	bash scripts/lint.sh $(RTL_F) $(BUILD)/lint
+
+lint-tg:
 	bash scripts/lint.sh $(TG_F) $(BUILD)/lint_tg tmu_tg_top
 
-elab:
+elab-tmu:
 	bash scripts/elab.sh $(RTL_F) $(BUILD)/elab
+
+elab-tg:
 	bash scripts/elab.sh $(TG_F) $(BUILD)/elab_tg tmu_tg_top
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 # ----------------------------------------------------------------------------
+# A mutant's test that runs past the time-out does not kill it. The limit is
+# far above the few minutes that a test takes, so that a loaded machine does
+# not fail the run.
+MUTANT_TIMEOUT_S ?= 1800
+
 mutants:
-	$(PYTHON) scripts/mutants_run.py -j $(JOBS)
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --timeout $(MUTANT_TIMEOUT_S) --work $(BUILD)/mutants
 
 mutants-tg:
-	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/tg/mutants --list $(TG_F) \
-	    --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30 --baseline
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --timeout $(MUTANT_TIMEOUT_S) --table-dir dv/tg/mutants \
+	    --list $(TG_F) --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30 --baseline
 
 clean:
 	rm -rf $(BUILD)
