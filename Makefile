@@ -26,11 +26,12 @@ all: lint elab test
 # A block adds its lint and elaboration targets here, and its CI steps as
 # make targets, each with a weight for its share of the cores. The coverage
 # target of a block runs its unit tests and top-level cases, so make ci runs
-# them there and not a second time.
+# them there and not a second time. CI_TESTS lists those tests.
 LINT_TARGETS := lint-tmu lint-tg
 ELAB_TARGETS := elab-tmu elab-tg
 CI_TMU       := coverage:3 mutants:3
 CI_TG        := coverage-tg:2 mutants-tg:3
+CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS)
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -62,10 +63,13 @@ formal:
 # Continuous integration
 # ----------------------------------------------------------------------------
 # Every step runs in its own build folder with JOBS set to its share of
-# nproc. A weight of 0 gives a short step one job.
-CI_STEPS := lint:0 elab:0 formal:2 $(CI_TMU) $(CI_TG)
+# nproc. A weight of 0 gives a short step one job. A test of make test that
+# no coverage target runs would be left out, so it stops the run.
+CI_STEPS   := lint:0 elab:0 formal:2 $(CI_TMU) $(CI_TG)
+CI_MISSING  = $(filter-out $(CI_TESTS),$(UNIT_TESTS) $(TOP_TESTS))
 
 ci:
+	@test -z "$(CI_MISSING)" || { echo "ci: no coverage target runs $(CI_MISSING)"; exit 1; }
 	bash scripts/ci.sh $(BUILD)/ci $(CI_STEPS)
 
 # ----------------------------------------------------------------------------
