@@ -30,7 +30,7 @@ all: lint elab test
 LINT_TARGETS := lint-tmu lint-tg
 ELAB_TARGETS := elab-tmu elab-tg
 CI_TMU       := coverage:3 mutants:3
-CI_TG        := coverage-tg:2 mutants-tg:3
+CI_TG        := coverage-tg:1 mutants-tg:5
 CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS)
 
 # ----------------------------------------------------------------------------

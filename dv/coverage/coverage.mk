@@ -6,7 +6,7 @@ COV_DIR        ?= $(BUILD)/cov
 COV_JOBS       ?= $(shell echo $$((($(JOBS) + 1) / 2)))
 COV_BUILD_JOBS ?= 2
 COV_TOP_JOBS   ?= $(JOBS)
-COV_TIMEOUT_S  ?= 3600
+COV_TIMEOUT_S  ?= 5400
 COV_MIN        ?= 90
 COV_VFLAGS     := --coverage-line --coverage-user
 

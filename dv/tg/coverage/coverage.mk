@@ -4,7 +4,7 @@
 
 TG_COV_DIR       ?= $(BUILD)/cov_tg
 TG_COV_JOBS      ?= 2
-TG_COV_TIMEOUT_S ?= 3600
+TG_COV_TIMEOUT_S ?= 5400
 TG_COV_MIN       ?= 90
 TG_COV_VFLAGS    := --coverage-line --coverage-user
 
