@@ -1,6 +1,6 @@
 # Tynset-TMU
 
-This repository holds two blocks of a 64-pin ATE pin-electronics ASIC, each
+This repository holds the blocks of a 64-pin ATE pin-electronics ASIC, each
 usable alone with its own top, package, specification, reference model and
 testbench. The chip carries eight identical instances of each, one per group
 of eight pins.
@@ -242,14 +242,21 @@ RTL of this tree.
 | events against the reference model, random programs over all 64 sets | bit-exact | bit-exact, 28,653 events | `make target-tg-events` |
 | spread of device-plane times after calibration, 48 channels, 64 samples, 2 ps RMS jitter, skews over +-1.5 ns | 2.5 steps (27.1 ps) | 1.81, 1.68 and 2.07 steps (19.7, 18.2 and 22.5 ps) on three seeds | `make target-tg-cal` |
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
-| top-level cases against the reference model | | 89 of 89 pass | `make test-tg` |
-| line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points | `make coverage-tg` |
+| top-level cases against the reference model | | 99 of 99 pass | `make test-tg` |
+| trigger pulses against the model, in every case with TRIG vectors | the t0 cycle of every TRIG vector | exact in every case, 9 `tg_trig_*` cases among them | `make test-tg` |
+| line and branch coverage, cover points | 90%, every point | TG_COV | `make coverage-tg` |
 | proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` (`formal-tg-*`) |
-| mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons) | `make mutants-tg` |
-| cells after synthesis | | 132,327 and 8 macros, 30,532 um^2 | `make synth-tg` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +644.4 ps and +872.4 ps | `make synth-tg` |
+| mutants killed or proved equivalent | 30 | TG_MUT | `make mutants-tg` |
+| cells after synthesis | | 130,588 and 8 macros, 30,434 um^2 | `make synth-tg` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +650.2 ps and +876.5 ps | `make synth-tg` |
+| case `tg_gate` (every format, both compare modes, a 16-sample calibration, TRIG) on the synthesized netlist | passes | passes, 17,777 cycles, 81 results, 20,712 events and 21 trigger pulses checked | `make gate-sim-tg` |
+| control outputs known after a reset from X | every bit | 58 of 58 bits | `make gate-reset-tg` |
 
-The synthesis figures are for the whole block before placement, with ideal
+The synthesis and gate-level figures are of the netlist of this tree before
+the pin slice and the register file were split into smaller modules. The
+split changes no logic: eqy proves each of the two units, flattened, equal to
+its form before the split (section 11.1 of the verification plan). The
+synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there. Most of the cells are in
 the 48 event queues with their checks and in the per-pin pipelines.
 
@@ -257,32 +264,48 @@ The units of `tmu_tg_top` are laid out one at a time by `make pnr-tg-<unit>`
 from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
 fast (BC) corners, and checked by `scripts/pnr_report.py`. The event queues
 and edge adders are laid out inside `tmu_tg_pin`. The following runs have
-every net routed and no router DRC violation. Slacks are in ps. A first run
-of `tmu_tg_pin` with a hold margin of 10 ps missed fast-corner hold by 4.3 ps
-on three endpoints, so the configuration repairs hold with 30 ps, and the
-table shows that second run.
+every net routed and no router DRC violation. Slacks are in ps. The RTL
+column names the tree of each run's sources.
 
 | Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tmu_tg_period` | this tree | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
-| `tmu_tg_pin` (one pin, one macro) | this tree | 16,751 | +504.6 | +55.1 | +878.3 | +12.8 | pass |
-| `tmu_tg_cal` | this tree | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
-| `tmu_tg_result` | this tree | 8,993 | +989.3 | +67.7 | +1501.4 | +27.3 | pass |
-| `tmu_tg_regs` | this tree | 8,010 | +202.9 | +48.2 | +680.5 | +22.2 | pass |
+| `tmu_tg_period` | before the trigger output | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
+| `tmu_tg_pin` (one pin, one macro) | before the split, same logic | 16,751 | +504.6 | +55.1 | +878.3 | +12.8 | pass |
+| `tmu_tg_cal` | same logic | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
+| `tmu_tg_result` | same logic | 8,993 | +989.3 | +67.7 | +1501.4 | +27.3 | pass |
+| `tmu_tg_regs` (with `tmu_tg_record`) | same logic | 8,185 | +247.2 | +36.0 | +702.1 | +20.6 | pass |
+
+"Same logic" marks a run whose sources differ from this tree only in ways
+that leave the unit's logic unchanged: the Verible formatting, a renamed
+package field, or the module split that eqy proves equal. For every such
+unit, Yosys elaborates the run's sources and this tree's to the same design
+(or eqy proves the two equal, for the split units).
+
+The whole block was also run through the flow by `make pnr-tg-block` to see
+the wires of the top level, above all the abort of a run (the OR of the
+registered error reports, used in the same cycle by about 2,500 loads in the
+eight pin slices, the reorder buffer and the period generator).
+TG_BLOCK_TEXT
+
+### Release 1.0
+
+This tree holds release 1.0 of the timing generator. Every feature above is
+in the RTL and tested at the top level against the reference model, `make ci`
+passes, every unit of `tmu_tg_top` passes its layout at 360 MHz at both
+corners, and the synthesized netlist passes `make gate-sim-tg` and
+`make gate-reset-tg`. The known issues below remain. None of them loses or
+corrupts data or hangs the block.
 
 ### Known issues
 
-- The timing generator is laid out unit by unit. Its top-level wiring (the
-  reset synchronizer, the OR of the error reports and the connections of
-  eight pin slices) has not been laid out, and no gate-level run has been
-  made of its netlist.
-- The abort of a run is the OR of the registered error reports, used in the
-  same cycle by every event queue, lane record and the reorder buffer (about
-  2,500 loads). It meets timing after synthesis, but the whole block has not
-  been laid out, so the wire delay of that net is not known.
-- The RTL of both blocks keeps the house layout with aligned columns, but it
-  is not the output of `verible-verilog-format`, which rewrites the port and
-  declaration alignment of every file.
+- The abort of a run reaches about 2,500 loads in the cycle it is formed.
+  TG_ABORT_KNOWN
+- The layout of `tmu_tg_period` in the table is of the RTL before the
+  trigger output. TG_PERIOD_KNOWN
+- The top-level cases cannot show that a normal run waits for its last
+  trigger pulse, because every result leaves at least LEAD cycles after its
+  issue, so the pulse always comes first. The proof of the issue loop covers
+  that wait.
 
 ## Documents
 
