@@ -678,3 +678,95 @@ the random stress cases found the following faults. Each was fixed, and its case
        when it is the abort cycle, and the assertion allows it (section
        11.1).
      - ``tg_probe_fixture_abort_e0``
+
+8. Pattern Sequencer Review
+===========================
+
+The plan of the pattern sequencer was reviewed before its design work by a
+reviewer who had no part in it and who was given only the requirements, the
+plan and the parts of the timing generator's plan that it depends on. The
+concrete cases below were worked through the plan, and each fix is part of
+the Pattern Sequencer Interface Specification. The one-line-per-clock fetch
+through transfers into the last position of a word and back-to-back
+transfers, the 64-entry tracker against the timing generator's in-flight
+bound of about 52 vectors, the 4-clock decision latency and the single-port
+capture memory were also worked through and hold. A case named in the last
+column is a top-level case in ``dv/ps/tests/cases``.
+
+.. list-table:: Pattern sequencer review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Every timing set at P = T, MATCH of 100 iterations around a one-line
+       ENDMATCH body, the device passing at iteration 30. Pads were sent only
+       while the fetch waited, so the port had no vector in the clocks
+       between the decision and the first new line reaching the emitter.
+       Each such clock costs the timing generator one FIFO place for the
+       rest of the run, and it underruns after 8 to 16 iterations.
+     - serious
+     - From the last vector of an ENDMATCH line until the first line after
+       the decision reaches the emitter, a pad is sent in every clock in
+       which the queue is empty, and the port is never without a vector
+       between the first vector and END (sections 5.3 and 5.5).
+     - ``ps_review_1``
+   * - 2
+     - Groups 0 to 3 run and groups 4 to 7 are idle. The idle instances held
+       verdict ready low and the others sent pads forever with no error.
+       Likewise when one running instance ended by a timing generator
+       error, ABORT or reset in a match body.
+     - serious
+     - An instance that is idle, in reset or in local mode drives verdict
+       ready and pass high and its stop request low. The verdict is cleared
+       on START and at every run end, and an instance that ends by an error
+       or ABORT goes idle and neutral (sections 3.2 and 6.3).
+     - ``ps_review_2``
+   * - 3
+     - P = 1.5 T. Vector 0 issues LEAD clocks before its t0 cycle and vector
+       1 LEAD - 1 clocks before, because a vector issues as soon as its t0 is
+       within LEAD. A trigger pulse by a fixed delay from issue put every
+       other trigger one clock off, and the measurement unit armed a clock
+       early or late.
+     - serious
+     - The timing generator pulses ``trig_o`` in the integer cycle of the
+       vector's t0, placed from t0 like an event (section 5.1, and section
+       8.3 of the Timing Generator Interface Specification).
+     - ``ps_review_3``
+   * - 4
+     - Line 0 NEXT with REPEAT 4095, line 1 a reserved operation. The fetch
+       sees the error while one repeat has been sent, and making the next
+       vector an END pad dropped the other 4095.
+     - minor
+     - The error mark travels with the line through the queue, and the
+       emitter sends the END pad in that line's place and records its vector
+       number (section 4.3).
+     - ``ps_review_4``
+   * - 5
+     - At P > T the output register usually holds an untaken vector. After a
+       timing generator error it stayed valid, became vector 0 of the next
+       run, and every later result paired with the wrong entry.
+     - minor
+     - The output register is cleared on START and at every run end other
+       than END (sections 8.3 and 8.4).
+     - ``ps_review_5``
+   * - 6
+     - Word 0 holds LOOP, NEXT, ENDLOOP, NEXT. After the LOOP segment the
+       next fetch went to the following word and skipped the body.
+     - minor
+     - The next address is the line after the segment (in the same word or
+       the next), a target, a body start, a return address, START_ADDR or
+       the held address (section 5.5).
+     - ``ps_review_6``
+   * - 7
+     - Two nested 65,536-iteration loops around a line with REPEAT 4095 send
+       2^44 vectors, and 2^32 vectors take 11.9 s, so a 32-bit vector number
+       wrapped within a legal run.
+     - minor
+     - Vector numbers are 40 bits, modulo 2^40, with a sticky wrap flag
+       (section 5.4).
+     - ``ps_review_7``
