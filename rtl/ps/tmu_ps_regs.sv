@@ -21,8 +21,8 @@ module tmu_ps_regs
   output logic [  APB_DATA_W-1:0] prdata_o,
   output logic                    pslverr_o,
 
-  // Run control and configuration. ctrl_o.running is high from the cycle
-  // after the START access phase through the cycle after the run ends.
+  // Run control and configuration. ctrl_o.running rises in the cycle after
+  // the START access phase and falls in the cycle after run_done_i or flush.
   output ps_ctrl_t ctrl_o,
   output ps_cfg_t  cfg_o,
 
