@@ -22,10 +22,11 @@ module tb_ps_reset
     rst_no = 1'b0;
   endfunction
 
-  // Overlapping resets merge into one low interval
+  // Overlapping resets merge into one low interval. The sequencer stays in
+  // reset while the stub drives its TG model.
   function automatic void drive(longint cycle);
     bit low;
-    low = cycle < RESET_CYCLES;
+    low = cycle < RESET_CYCLES || source_stub;
     foreach (reset_q[INSTANCE][i]) begin
       if (cycle >= reset_q[INSTANCE][i].cycle &&
           cycle < reset_q[INSTANCE][i].cycle + reset_q[INSTANCE][i].length) begin

@@ -6,6 +6,8 @@
 
 module tb_ps_top;
 
+  import tmu_ps_pkg::ps_vector_t;
+  import tmu_ps_pkg::ps_result_t;
   import tb_ps_pkg::*;
 
   // Edge 0 is the first rising edge. Inputs change early in a cycle and
@@ -29,48 +31,65 @@ module tb_ps_top;
   // Instances
   // --------------------------------------------------------------------------
   for (genvar id = 0; id < INSTANCES; id++) begin : g_instance
-    logic                    rst_n;
-    logic                    psel;
-    logic                    penable;
-    logic                    pwrite;
-    logic [  APB_ADDR_W-1:0] paddr;
-    logic [  APB_DATA_W-1:0] pwdata;
-    logic [APB_DATA_W/8-1:0] pstrb;
-    logic [             2:0] pprot;
-    logic                    pready;
-    logic [  APB_DATA_W-1:0] prdata;
-    logic                    pslverr;
-    logic                    ps_vec_valid;
-    logic                    ps_vec_ready;
-    logic [      WORD_W-1:0] ps_vec_data;
-    logic                    stub_vec_valid;
-    logic                    stub_vec_ready;
-    logic [      WORD_W-1:0] stub_vec_data;
-    logic                    vec_valid;
-    logic                    vec_ready;
-    logic [      WORD_W-1:0] vec_data;
-    logic                    res_valid;
-    logic [      WORD_W-1:0] res_data;
-    logic                    res_last;
-    logic                    trig;
-    logic                    irq;
-
-    // Sequencer stand-in until its top is wired here: idle and neutral
-    assign pready            = 1'b1;
-    assign prdata            = '0;
-    assign pslverr           = 1'b1;
-    assign ps_vec_valid      = 1'b0;
-    assign ps_vec_data       = '0;
-    assign verdict_ready[id] = 1'b1;
-    assign verdict_pass[id]  = 1'b1;
-    assign stop_request[id]  = 1'b0;
-    assign irq               = 1'b0;
+    logic                          rst_n;
+    logic                          psel;
+    logic                          penable;
+    logic                          pwrite;
+    logic       [  APB_ADDR_W-1:0] paddr;
+    logic       [  APB_DATA_W-1:0] pwdata;
+    logic       [APB_DATA_W/8-1:0] pstrb;
+    logic       [             2:0] pprot;
+    logic                          pready;
+    logic       [  APB_DATA_W-1:0] prdata;
+    logic                          pslverr;
+    logic                          ps_vec_valid;
+    logic                          ps_vec_ready;
+    ps_vector_t                    ps_vec_data;
+    logic                          stub_vec_valid;
+    logic                          stub_vec_ready;
+    logic       [      WORD_W-1:0] stub_vec_data;
+    logic                          vec_valid;
+    logic                          vec_ready;
+    logic       [      WORD_W-1:0] vec_data;
+    logic                          res_valid;
+    ps_result_t                    res_data;
+    logic                          res_last;
+    logic                          trig;
+    logic                          irq;
 
     // Vector port of the TG model, from the sequencer or from the stub
-    assign vec_valid         = source_stub ? stub_vec_valid : ps_vec_valid;
-    assign vec_data          = source_stub ? stub_vec_data : ps_vec_data;
-    assign ps_vec_ready      = !source_stub && vec_ready;
-    assign stub_vec_ready    = source_stub && vec_ready;
+    assign vec_valid      = source_stub ? stub_vec_valid : ps_vec_valid;
+    assign vec_data       = source_stub ? stub_vec_data : ps_vec_data;
+    assign ps_vec_ready   = !source_stub && vec_ready;
+    assign stub_vec_ready = source_stub && vec_ready;
+
+    tmu_ps_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .vec_valid_o     (ps_vec_valid),
+      .vec_ready_i     (ps_vec_ready),
+      .vec_data_o      (ps_vec_data),
+      .res_valid_i     (res_valid),
+      .res_data_i      (res_data),
+      .res_last_i      (res_last),
+      .verdict_ready_o (verdict_ready[id]),
+      .verdict_pass_o  (verdict_pass[id]),
+      .decision_valid_i(decision_valid[id]),
+      .decision_pass_i (decision_pass[id]),
+      .stop_req_o      (stop_request[id]),
+      .stop_i          (stop[id]),
+      .irq_o           (irq)
+    );
 
     tb_ps_reset #(.INSTANCE(id)) u_reset (.rst_no(rst_n));
 
