@@ -38,6 +38,7 @@ TOP_TESTS  :=
 -include dv/tg/coverage/coverage.mk
 -include dv/tg/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
+-include dv/ps/ps.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
