@@ -1,0 +1,436 @@
+====================================================
+Tynset-TMU Pattern Sequencer Verification Plan
+====================================================
+
+1. Method
+=========
+
+The pattern sequencer is verified at its top, ``tmu_ps_top``, against one
+transaction-level reference model written in Python from the Tynset-TMU
+Pattern Sequencer Interface Specification alone. A case file describes the
+stimulus of a run: APB transactions, resets, the behavior of the timing
+generator and of the device behind each instance, and the wiring of the
+chip-level match and stop gates. The SystemVerilog testbench runs the case on
+two instances of the block, each in front of its own behavioral model of the
+timing generator, and writes a log of everything seen at their ports. The
+checker feeds the model with the case and with the stimulus as it was
+applied, and compares the sequencer's outputs in the log with the
+prediction.
+
+The timing generator model is part of the testbench. It follows the Tynset-TMU
+Timing Generator Interface Specification where the sequencer can see the
+difference (vector port, FIFO, issue, underrun, results and abort), and its
+own rules are checked in every case by ``check_tg.py`` (section 4).
+
+2. Testbench
+============
+
+2.1 Files
+---------
+
+The testbench ``tb_ps_top`` in ``dv/ps/tb`` drives two instances of
+``tmu_ps_top`` on one clock. Each instance has an APB4 master, a reset driver,
+a timing generator model with its device model, a stub vector source and a
+port monitor. The files are listed in the following table.
+
+.. list-table:: Testbench files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dv/ps/tb/tb_ps_top.sv``
+     - clock, instances, match and stop gates, cycle loop, watchdog
+   * - ``dv/ps/tb/tb_ps_pkg.sv``
+     - case reader, log writer, random streams, word fields
+   * - ``dv/ps/tb/tb_ps_reset.sv``
+     - reset driver of one sequencer
+   * - ``dv/ps/tb/tb_ps_apb.sv``
+     - APB4 master of one sequencer, with polling reads
+   * - ``dv/ps/tb/tb_ps_tg.sv``
+     - timing generator model of one instance
+   * - ``dv/ps/tb/tb_ps_device.sv``
+     - pass and fail of the device behind one timing generator
+   * - ``dv/ps/tb/tb_ps_stub.sv``
+     - vector source that replaces the sequencer in cases of the TG model
+   * - ``dv/ps/tb/tb_ps_monitor.sv``
+     - port log of one instance
+   * - ``dv/ps/tb/tb_ps.f``
+     - file list of the testbench
+   * - ``dv/ps/tb/check_tg.py``
+     - check of the TG model's rules in a log
+   * - ``dv/ps/run_cases.py``
+     - builds, runs and checks the cases
+   * - ``dv/ps/ps.mk``
+     - the ``test-ps`` make target
+   * - ``dv/ps/known_issues.txt``
+     - cases known to fail, a name and a reason each
+
+2.2 Cycle Timing
+----------------
+
+Rising edge n of ``clk_i`` is placed at T/2 + n·T in simulation time, with
+T = 2,777,778 fs. One loop in ``tb_ps_top`` calls the models of both
+instances at fixed offsets within every clock period, instance 0 first, so
+the order of all testbench actions and of the log lines is deterministic. The
+actions within cycle n are listed in the following table.
+
+.. list-table:: Actions within one cycle
+   :header-rows: 1
+
+   * - Offset from edge n
+     - Action
+   * - 0
+     - rising edge of ``clk_i``
+   * - T/8
+     - ``rst_ni``, APB phase, stub vector, and the TG model's ready, result
+       and ``trig`` of cycle n driven, then the TG model's issue and error
+       detection of cycle n
+   * - 7T/8
+     - APB completion, vector take, results, verdict, decision, stop and
+       ``irq_o`` of cycle n sampled, then the TG model's commands and next
+       state
+
+Both ``rst_ni`` inputs are high at time 0 and low from 1 fs, and held low for
+cycles 0 to 3. Assertions are checked from cycle 0 on. The testbench is built
+by Verilator with ``--timing``, a time precision of 1 fs, random initial
+state and assertions enabled.
+
+2.3 Match and Stop Gates
+------------------------
+
+The decision and stop inputs of both instances come from plain combinational
+gates in ``tb_ps_top``, selected by the case's ``sync`` line as listed in the
+following table.
+
+.. list-table:: Gate modes
+   :header-rows: 1
+
+   * - Mode
+     - ``decision_valid_i``
+     - ``decision_pass_i``
+     - ``stop_i``
+   * - ``and`` (default)
+     - AND of both ``verdict_ready_o``
+     - AND of both ``verdict_pass_o``
+     - OR of both ``stop_req_o``
+   * - ``loop``
+     - own ``verdict_ready_o``
+     - own ``verdict_pass_o``
+     - own ``stop_req_o``
+   * - ``low``
+     - 0
+     - 0
+     - 0
+
+Mode ``and`` is the chip connection. An instance in local mode ignores these
+inputs, and an idle or local instance drives its verdict neutral, so a case
+that runs only instance 0 in mode ``and`` also checks that the idle instance
+holds nothing up.
+
+2.4 Timing Generator Model
+--------------------------
+
+The model keeps the states IDLE, ARMED, RUNNING and DRAINING. It takes a
+vector in a cycle in which it drives ready and the vector port is valid.
+Ready is high in ARMED and RUNNING while fewer than 16 vectors are taken and
+not issued at the start of the cycle, the END vector has not been taken, no
+``tg_hold`` covers the cycle and, with ``tg_ready`` below 100, a random draw
+allows it. The period of a vector is looked up from its timing set when it is
+taken.
+
+A start in cycle s makes the model RUNNING from s + 1 and gives the first
+vector the start time t0 = s + 6 (LEAD). Every further vector gets the t0 of
+the one before plus that vector's period, in units of 2^-16 T, and a vector is
+issued in cycle floor(t0) - 5. A vector taken in cycle c can be issued from
+c + 3 on. When the vector due has not been taken by then, the model detects
+an underrun in the issue cycle. A vector issued while 32 earlier vectors have
+no result is a flight error in its issue cycle. The results leave in vector
+order, the result of vector v in cycle
+
+    R_v = max(i_v + L_v, R_(v-1) + 1)
+
+where i_v is its issue cycle and L_v is the PLAIN or COMPARE latency of the
+case (the latter when the vector compares a pin) plus a uniform draw of 0 to
+SPREAD. The result word holds the fail mask from the device model, the
+compared mask of pins coded CL, CH or CM, SEQ as the vector number modulo
+2^15 and ERROR clear. The result of the END vector carries the last flag, and
+the model is IDLE from the cycle after it. ``trig`` is high in cycle
+floor(t0) of every issued vector with TRIG set.
+
+Let e be the cycle in which an error is detected and a = e + 1. No vector is
+issued from a on, results and triggers leave through cycle a, and in cycle
+a + 1 an error result leaves with the last flag, both masks zero, ERROR set
+and SEQ equal to the number of results sent, unless the END vector's result
+has already left. The FIFO is flushed at the end of cycle a, the model is
+DRAINING from a + 1 and IDLE from a + 9. Only the first error of a run is
+detected. The figures of the model are listed in the following table.
+
+.. list-table:: Timing generator model figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - LEAD, start to first t0
+     - 6 clocks
+   * - input FIFO
+     - 16 vectors
+   * - take to earliest issue
+     - 3 clocks
+   * - vectors issued without a result
+     - 32
+   * - PLAIN and COMPARE latency, default
+     - 6 and 18 clocks
+   * - SPREAD, default
+     - 0 clocks
+   * - injected error, issue to detection
+     - 3 clocks
+   * - DRAINING
+     - 8 clocks
+
+Case commands act at the first cycle at or after their case cycle in which
+the model can take them. An arm is taken in IDLE and a start in ARMED, each
+with effect from the next cycle. An abort in ARMED flushes the FIFO and
+returns to IDLE, an abort in RUNNING is an error detected in its cycle, and an
+abort in another state has no effect. A model reset returns the model to IDLE
+at once without a result. With ``tg_auto`` the model arms itself in every
+IDLE cycle and starts once its FIFO holds the given number of vectors or the
+END vector. In gate mode ``and``, two auto-started models start only together,
+as instances on a shared ``start_i`` do.
+
+The model differs from the timing generator where the sequencer cannot see
+it, as listed in the following table.
+
+.. list-table:: Differences from the timing generator
+   :header-rows: 1
+
+   * - Point
+     - Model
+   * - result latency
+     - fixed per case with a random spread, instead of following edge offsets
+       and compare returns
+   * - events, returns, calibration, registers
+     - not modelled
+   * - refused commands
+     - a command waits for a state that takes it instead of being refused
+   * - injected error
+     - ``tg_error`` stands for a timing or macro error of the vector
+   * - trigger after an abort
+     - dropped after cycle a
+
+2.5 Device Model
+----------------
+
+At the issue of each vector, the device model decides the fail mask from the
+pins that compare. The mask is the OR of three sources, masked by the
+compared pins: the ``dev_fail`` table entry of the vector number, the status
+rules, and random fails. A status rule names a pin, a timing set (or any set)
+and a count k. The compares of that pin in vectors of that set are counted
+from the start of the run, and the first k - 1 of them fail. Random fails
+are drawn once per compared pin with the probability of ``dev_rate``.
+
+Each instance has three random streams (ready, latency and fail), each a
+splitmix64 sequence seeded from the case's ``seed`` line, so a change in one
+does not move the others.
+
+2.6 Running the Cases
+---------------------
+
+``make test-ps`` runs ``dv/ps/run_cases.py`` on every case in
+``dv/ps/tests/cases``, or on the names in ``PS_CASES``, with ``PS_JOBS``
+simulations in parallel (4 by default). The runner builds one simulator from
+``rtl/ps.f`` and ``dv/ps/tb/tb_ps.f`` into ``build/ps/sim`` with two compile
+jobs and writes each case's log, simulator output and checker output to
+``build/ps/cases``. The seed of the random initial state comes from ``SEED``.
+The target is not part of ``make test`` yet.
+
+A case passes when the simulator exits normally with no assertion failure,
+the log has no ``fail`` line and ends with ``end``, ``check_tg.py`` exits
+with 0 and, unless the case uses the stub, the sequencer's checker
+``dv/ps/model/check.py`` exits with 0. A failed build, a missing log or
+checker, a checker exit status other than 0 and a wall-clock time-out of
+600 s are failures. A case listed in ``dv/ps/known_issues.txt`` that fails is
+reported as XFAIL and one that passes as XPASS. The runner exits with 1 when
+any other case failed.
+
+3. Case and Log Files
+=====================
+
+3.1 Conventions
+---------------
+
+Both files are text with whitespace-separated fields, one item per line. A
+``#`` starts a comment. Numbers are decimal unless written ``0x``, and may
+contain ``_``. Cycle c counts rising edges of ``clk_i`` from the start of
+simulation and is the interval after edge c. Instances are numbered 0 and 1,
+and pins 0 to 7. A vector number counts the vectors issued by a timing
+generator model since its last arm, from 0. Every log line except ``fail``
+and ``end`` starts with its kind, the instance and the cycle.
+
+3.2 Case File
+-------------
+
+Case files are ``dv/ps/tests/cases/NAME.case``. Their lines are listed in the
+following table. A missing line takes the default given.
+
+.. list-table:: Case file lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``cycles N``
+     - the testbench ends after cycle N, required
+   * - ``seed S``
+     - seed of the random streams, 1 by default
+   * - ``sync and|loop|low``
+     - gate mode (section 2.3), ``and`` by default
+   * - ``source ps|stub``
+     - vector source of the TG models. With ``stub`` both sequencers are
+       held in reset and the ``vec`` lines drive the models. ``ps`` by
+       default
+   * - ``reset I C N``
+     - ``rst_ni`` of sequencer I low from cycle C for N cycles
+   * - ``apb I C W ADDR DATA STRB``
+     - APB write of instance I, set up in the first cycle at or after C that
+       follows the completion of the previous transaction of I
+   * - ``apb I C R ADDR``
+     - APB read, likewise
+   * - ``poll I C ADDR MASK VALUE``
+     - APB read, likewise, repeated until the read data ANDed with MASK
+       equals VALUE
+   * - ``vec I C WORD``
+     - stub vector offered from the first cycle at or after C that follows
+       the take of the previous one
+   * - ``vecs I C N WORD``
+     - N such vectors
+   * - ``tg_period I SET P``
+     - period of timing set SET in units of 2^-16 T, 0x10000 (T) to
+       0xFFFFFFFF, 0x10000 by default
+   * - ``tg_arm I C``, ``tg_start I C``
+     - arm or start of TG model I, at or after cycle C
+   * - ``tg_abort I C``, ``tg_reset I C``
+     - abort or reset of TG model I, at or after cycle C
+   * - ``tg_auto I LEVEL``
+     - TG model I arms itself and starts at a FIFO level of LEVEL (1 to 16)
+       or at the END vector, 0 (off) by default
+   * - ``tg_ready I PERCENT``
+     - ready in PERCENT of the cycles in which the FIFO has room, 100 by
+       default
+   * - ``tg_hold I C N``
+     - ready low from cycle C for N cycles
+   * - ``tg_latency I PLAIN COMPARE SPREAD``
+     - result latency (section 2.4), 6 18 0 by default
+   * - ``tg_error I V``
+     - an error of vector V, detected 3 cycles after its issue and used up
+       by the first run that detects it. Repeated lines act in as many runs
+   * - ``tg_underrun I ALLOW``
+     - 1 when an underrun of TG model I is expected. Otherwise an underrun
+       writes a ``fail`` line. 0 by default
+   * - ``dev_fail I V MASK``
+     - pins of MASK fail at vector V of every run, where they compare
+   * - ``dev_rate I PERMILLE``
+     - probability of a random fail of each compared pin, 0 to 1,000, 0 by
+       default
+   * - ``dev_status I PIN SET K``
+     - status rule (section 2.5), SET -1 for any set
+
+3.3 Log File
+------------
+
+The testbench writes one log line per item as listed in the following table.
+The ``rst``, ``apb``, ``res``, ``decision``, ``stop`` and ``tg*`` lines are
+stimulus of the sequencers as applied, ``issue`` and ``trig`` show the TG
+model, and ``vec``, ``port``, ``verdict``, ``stopreq`` and ``irq`` are
+sequencer outputs. Lines are written in the order of section 2.2, so a
+``tgstate`` line, which gives the first cycle of the new state, can follow
+lines of the cycle before it.
+
+.. list-table:: Log file lines
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``rst I C V``
+     - ``rst_ni`` of sequencer I at V from cycle C on, also in cycle 0
+   * - ``apb I C W|R ADDR WDATA STRB RDATA ERR``
+     - an access whose access phase had PREADY high in cycle C, with ADDR,
+       WDATA and RDATA hexadecimal, one line for every read of a poll
+   * - ``vec I C WORD``
+     - a vector taken at the TG model's port in cycle C, WORD hexadecimal
+   * - ``port I C VALID READY``
+     - valid and ready of that port from cycle C on, also in cycle 0
+   * - ``res I C WORD LAST``
+     - a result presented in cycle C, WORD hexadecimal
+   * - ``trig I C``
+     - ``trig`` of the TG model high in cycle C
+   * - ``verdict I C READY PASS``
+     - ``verdict_ready_o`` and ``verdict_pass_o`` from cycle C on, also in
+       cycle 0
+   * - ``decision I C VALID PASS``
+     - ``decision_valid_i`` and ``decision_pass_i`` from cycle C on, also in
+       cycle 0
+   * - ``stopreq I C V``, ``stop I C V``
+     - ``stop_req_o`` and ``stop_i`` from cycle C on, also in cycle 0
+   * - ``irq I C V``
+     - ``irq_o`` from cycle C on, also in cycle 0
+   * - ``tgstate I C STATE``
+     - TG model state (IDLE, ARMED, RUNNING, DRAINING) from cycle C on, also
+       in cycle 0
+   * - ``tgarm I C``, ``tgstart I C``
+     - arm or start taken in cycle C
+   * - ``tgabort I C``, ``tgreset I C``
+     - abort or model reset taken in cycle C
+   * - ``issue I C N WORD T0``
+     - vector N issued in cycle C, WORD and T0 hexadecimal, T0 in units of
+       2^-16 T
+   * - ``tgerr I C KIND N``
+     - an error detected in cycle C, KIND ``underrun``, ``flight``,
+       ``inject`` or ``abort``, N the vector due, the vector issued, the
+       injected vector or the vectors issued
+   * - ``fail TEXT``
+     - an error found by the testbench
+   * - ``end C``
+     - the last simulated cycle
+
+4. Timing Generator Model Check
+===============================
+
+``python3 dv/ps/tb/check_tg.py CASE LOG`` recomputes the rules of section
+2.4 from the case and the ``vec``, ``tgarm``, ``tgstart``, ``tgabort`` and
+``tgreset`` lines, and compares them with the ``issue``, ``tgerr``, ``res``,
+``trig``, ``tgstate`` and ``port`` lines. It checks every issue cycle, vector
+number, word and t0, the first error of each run, the order, SEQ, masks, last
+flag and cycle bounds of every result, the error result and the states after
+an abort or an end, the trigger cycles, and that ready follows the level and
+the state. Fail masks are checked exactly when ``dev_rate`` is 0 and
+otherwise must hold the table and status fails and no pin that does not
+compare. It prints ``PASS name`` or ``FAIL name`` with the first 20
+differences, and exits with 0, with 1 for a difference or a ``fail`` line,
+and with 2 when the case or log cannot be read.
+
+The directed cases of the model use the stub and are listed in the following
+table.
+
+.. list-table:: Timing generator model cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``tgmodel_stream``
+     - P = T, FIFO filled while armed, one vector per clock without underrun,
+       results of plain vectors behind compares, fail table, a status rule,
+       TRIG, vectors offered after END not taken
+   * - ``tgmodel_gap``
+     - P = T, the stream stops and the model underruns with an error result.
+       Twelve one-cycle gaps, the most the FIFO absorbs, without underrun
+   * - ``tgmodel_period``
+     - P = 1.5 T and T mixed, triggers at LEAD - 1 and LEAD clocks after
+       issue, random ready, a ready hold, latency spread, random fails
+   * - ``tgmodel_error``
+     - injected error and abort in mid-run, error result, DRAINING, a second
+       run after each
+   * - ``tgmodel_flight``
+     - a flight error at the 33rd vector without a result, and 30 in flight
+       without error
+   * - ``tgmodel_auto``
+     - two auto-started models starting together, status pins, a model
+       reset in mid-run
