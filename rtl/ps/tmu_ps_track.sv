@@ -267,7 +267,7 @@ module tmu_ps_track
 
       if (ctrl_i.start) begin
         count_q <= '0;
-      end else if (result_ok) begin
+      end else if (take) begin
         count_q <= count_q + 1'b1;
       end
 
