@@ -36,6 +36,48 @@ module tmu_ram_1p #(
     assign rdata_o = macro_rdata[WIDTH-1:0];
 
     `TMU_ASSERT_INIT(a_macro_fit, WIDTH <= MACRO_W)
+  end else if (DEPTH == 256 && WIDTH > 64) begin : g_macro_256x256
+    // ASAP7 macro, 256 words of 256 bits
+    localparam int unsigned MACRO_W = 256;
+
+    logic [MACRO_W-1:0] macro_rdata;
+
+    fakeram7_256x256 u_macro (
+      .clk    (clk_i),
+      .ce_in  (en_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (MACRO_W'(wdata_i)),
+      .rd_out (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[WIDTH-1:0];
+
+    `TMU_ASSERT_INIT(a_macro_fit, WIDTH <= MACRO_W)
+  end else if (DEPTH == 256 && WIDTH > 32) begin : g_macro_256x64
+    // Two ASAP7 macros of 256 words of 32 bits, side by side
+    localparam int unsigned MACRO_W = 32;
+    localparam int unsigned PAIR_W = 2 * MACRO_W;
+
+    logic [PAIR_W-1:0] pair_wdata;
+    logic [PAIR_W-1:0] pair_rdata;
+
+    assign pair_wdata = PAIR_W'(wdata_i);
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (en_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (pair_wdata[half*MACRO_W+:MACRO_W]),
+        .rd_out (pair_rdata[half*MACRO_W+:MACRO_W])
+      );
+    end
+
+    assign rdata_o = pair_rdata[WIDTH-1:0];
+
+    `TMU_ASSERT_INIT(a_macro_fit, WIDTH <= PAIR_W)
   end else begin : g_macro_256
     // ASAP7 macro, 256 words of 32 bits
     localparam int unsigned MACRO_W = 32;
