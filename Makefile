@@ -35,6 +35,7 @@ TOP_TESTS  :=
 -include dv/gate/gate.mk
 -include dv/tg/tg.mk
 -include dv/tg/unit/*/unit.mk
+-include dv/ps/unit/*/unit.mk
 -include dv/tg/coverage/coverage.mk
 -include dv/tg/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
