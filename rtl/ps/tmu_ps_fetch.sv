@@ -48,13 +48,13 @@ module tmu_ps_fetch
     NEST_MATCH = 2'd3
   } nest_e;
 
-  // Loop stack entry. count is the number of iterations left after the
+  // Loop or match context. count is the number of iterations left after the
   // current one, and last is set exactly when count is zero.
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] body;
     logic [ITER_W-1:0]      count;
     logic                   last;
-  } loop_entry_t;
+  } iter_entry_t;
 
   typedef enum logic [1:0] {
     PM_IDLE  = 2'd0,
@@ -75,11 +75,11 @@ module tmu_ps_fetch
 
   // stacks
   logic         [    LOOP_DEPTH-1:0]                  loop_valid_q;
-  loop_entry_t  [    LOOP_DEPTH-1:0]                  loop_q;
+  iter_entry_t  [    LOOP_DEPTH-1:0]                  loop_q;
   logic         [    CALL_DEPTH-1:0]                  call_valid_q;
   logic         [    CALL_DEPTH-1:0][LINE_ADDR_W-1:0] call_q;
   logic                                               match_open_q;
-  loop_entry_t                                        match_q;
+  iter_entry_t                                        match_q;
   nest_e        [    NEST_DEPTH-1:0]                  nest_q;
 
   // line queue
@@ -445,7 +445,7 @@ module tmu_ps_fetch
     if (loop_push) begin
       loop_q <= {
         loop_q[LOOP_DEPTH-2:0],
-        loop_entry_t'{body: segment_seq, count: segment_arg, last: segment_arg_zero}
+        iter_entry_t'{body: segment_seq, count: segment_arg, last: segment_arg_zero}
       };
     end else if (loop_pop) begin
       loop_q <= {loop_q[0], loop_q[LOOP_DEPTH-1:1]};
