@@ -6,6 +6,7 @@ SHELL        := /bin/bash
 BUILD        ?= build
 RTL_F        := rtl/tmu.f
 TG_F         := rtl/tg.f
+PS_F         := rtl/ps.f
 RTL_SRCS     := $(shell grep -v '^+' $(RTL_F))
 VERILATOR    ?= verilator
 PYTHON       ?= python3
@@ -55,10 +56,12 @@ formal: $(FORMAL_TESTS)
 lint:
 	bash scripts/lint.sh $(RTL_F) $(BUILD)/lint
 	bash scripts/lint.sh $(TG_F) $(BUILD)/lint_tg tmu_tg_top
+	bash scripts/lint.sh $(PS_F) $(BUILD)/lint_ps tmu_ps_top
 
 elab:
 	bash scripts/elab.sh $(RTL_F) $(BUILD)/elab
 	bash scripts/elab.sh $(TG_F) $(BUILD)/elab_tg tmu_tg_top
+	bash scripts/elab.sh $(PS_F) $(BUILD)/elab_ps tmu_ps_top
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
