@@ -119,6 +119,26 @@ synth-tg:
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(TG_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(TG_SYN_BUILD) --top tmu_tg_top --nickname tg
 
+# Pattern sequencer, the same flow and timing script on its own configuration
+PS_SYN_BUILD := $(abspath $(BUILD))/syn_ps
+PS_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
+                WORK_HOME=$(PS_SYN_BUILD) TMU_SRC=$(PS_SYN_BUILD)/src
+
+.PHONY: synth-ps
+synth-ps:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(PS_SYN_BUILD)
+	mkdir -p $(PS_SYN_BUILD)/src $(PS_SYN_BUILD)/sta
+	cp -r rtl $(PS_SYN_BUILD)/src/
+	TMPDIR=/tmp $(PS_SYN_FLOW) synth
+	set -o pipefail; \
+	WC_LIB_FILES="$$($(PS_SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(PS_SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	STA_NETLIST=$(PS_SYN_BUILD)/results/asap7/ps/base/1_2_yosys.v STA_TOP=tmu_ps_top \
+	STA_SDC=$(abspath syn/ps.sdc) STA_REPORTS=$(PS_SYN_BUILD)/sta \
+	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(PS_SYN_BUILD)/sta.log
+	$(PYTHON) scripts/synth_report.py $(PS_SYN_BUILD) --top tmu_ps_top --nickname ps
+
 # Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
 TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
 
