@@ -25,7 +25,8 @@ module tmu_ps_capture
   output logic [FAIL_COUNT_W-1:0]                  fail_count_o,
   output logic [     PS_PINS-1:0][PIN_COUNT_W-1:0] pin_fail_count_o,
   output logic [ CAP_COUNT_W-1:0]                  capture_count_o,
-  output logic                                     overflow_o
+  output logic                                     overflow_o,
+  output logic                                     overflow_set_o
 );
 
   // ==========================================================================
@@ -78,6 +79,7 @@ module tmu_ps_capture
   assign pin_fail_count_o = pin_count_q;
   assign capture_count_o  = capture_count_q;
   assign overflow_o       = overflow_q;
+  assign overflow_set_o   = fail_i.valid && capture_full && !ctrl_i.start;
 
   // ==========================================================================
   // Capture memory

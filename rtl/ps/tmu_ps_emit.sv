@@ -37,6 +37,7 @@ module tmu_ps_emit
   output logic                   wrap_o,
   output logic                   end_sent_o,
   output logic                   stopped_o,
+  output logic                   stopped_set_o,
   output ps_error_t              pattern_err_o
 );
 
@@ -239,6 +240,7 @@ module tmu_ps_emit
   assign wrap_o         = wrap_q;
   assign end_sent_o     = end_sent_q;
   assign stopped_o      = stopped_q;
+  assign stopped_set_o  = load_stop;
   assign pattern_err_o  = pattern_err_q;
 
   // ==========================================================================

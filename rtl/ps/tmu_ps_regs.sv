@@ -36,11 +36,13 @@ module tmu_ps_regs
   input  logic                         cap_ready_i,
   input  logic        [APB_DATA_W-1:0] cap_rdata_i,
 
-  // Emitter status
+  // Emitter status. The set pulses of STOPPED and OVERFLOW come in the cycle
+  // before the status bits rise, so each IRQ flag rises with its status bit.
   input logic      [VNUM_W-1:0] vector_count_i,
   input logic                   wrap_i,
   input logic                   end_sent_i,
   input logic                   stopped_i,
+  input logic                   stopped_set_i,
   input ps_error_t              pattern_err_i,
 
   // Tracker status, run_done_i is a pulse in the cycle after the END result
@@ -55,6 +57,7 @@ module tmu_ps_regs
   input logic [     PS_PINS-1:0][PIN_COUNT_W-1:0] pin_fail_count_i,
   input logic [ CAP_COUNT_W-1:0]                  capture_count_i,
   input logic                                     overflow_i,
+  input logic                                     overflow_set_i,
 
   // Interrupt
   output logic irq_o
@@ -326,8 +329,6 @@ module tmu_ps_regs
   logic [IRQ_W-1:0] flags_q;
   logic [IRQ_W-1:0] flag_set;
   logic [IRQ_W-1:0] flag_clear;
-  logic             overflow_seen_q;
-  logic             stopped_seen_q;
   logic             irq_q;
 
   always_comb begin
@@ -337,8 +338,8 @@ module tmu_ps_regs
     flag_set[IRQ_SEQUENCE]      = result_err_i.valid && (result_err_i.code == ERR_SEQUENCE);
     flag_set[IRQ_TG_ERROR]      = result_err_i.valid && (result_err_i.code == ERR_TG);
     flag_set[IRQ_MATCH_TIMEOUT] = timeout_err_i.valid;
-    flag_set[IRQ_OVERFLOW]      = overflow_i && !overflow_seen_q;
-    flag_set[IRQ_STOP]          = stopped_i && !stopped_seen_q;
+    flag_set[IRQ_OVERFLOW]      = overflow_set_i;
+    flag_set[IRQ_STOP]          = stopped_set_i;
   end
 
   assign flag_clear = write_ok && (paddr_i == ADDR_IRQ_FLAGS)
@@ -346,15 +347,11 @@ module tmu_ps_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_q         <= '0;
-      overflow_seen_q <= 1'b0;
-      stopped_seen_q  <= 1'b0;
-      irq_q           <= 1'b0;
+      flags_q <= '0;
+      irq_q   <= 1'b0;
     end else begin
-      flags_q         <= (flags_q & ~flag_clear) | flag_set;
-      overflow_seen_q <= overflow_i;
-      stopped_seen_q  <= stopped_i;
-      irq_q           <= (flags_q & irq_en_q[IRQ_W-1:0]) != '0;
+      flags_q <= (flags_q & ~flag_clear) | flag_set;
+      irq_q   <= (flags_q & irq_en_q[IRQ_W-1:0]) != '0;
     end
   end
 

@@ -89,6 +89,7 @@ module tmu_ps_top
   logic                                                wrap;
   logic                                                end_sent;
   logic                                                stopped;
+  logic                                                stopped_set;
   logic            [      VNUM_W-1:0]                  result_count;
   logic                                                match_wait;
   logic                                                run_done;
@@ -96,6 +97,7 @@ module tmu_ps_top
   logic            [     PS_PINS-1:0][PIN_COUNT_W-1:0] pin_fail_count;
   logic            [ CAP_COUNT_W-1:0]                  capture_count;
   logic                                                overflow;
+  logic                                                overflow_set;
 
   // errors
   ps_error_t                                           pattern_err;
@@ -129,6 +131,7 @@ module tmu_ps_top
     .wrap_i          (wrap),
     .end_sent_i      (end_sent),
     .stopped_i       (stopped),
+    .stopped_set_i   (stopped_set),
     .pattern_err_i   (pattern_err),
     .result_count_i  (result_count),
     .match_wait_i    (match_wait),
@@ -139,6 +142,7 @@ module tmu_ps_top
     .pin_fail_count_i(pin_fail_count),
     .capture_count_i (capture_count),
     .overflow_i      (overflow),
+    .overflow_set_i  (overflow_set),
     .irq_o           (irq_o)
   );
 
@@ -181,6 +185,7 @@ module tmu_ps_top
     .wrap_o        (wrap),
     .end_sent_o    (end_sent),
     .stopped_o     (stopped),
+    .stopped_set_o (stopped_set),
     .pattern_err_o (pattern_err)
   );
 
@@ -228,7 +233,8 @@ module tmu_ps_top
     .fail_count_o    (fail_count),
     .pin_fail_count_o(pin_fail_count),
     .capture_count_o (capture_count),
-    .overflow_o      (overflow)
+    .overflow_o      (overflow),
+    .overflow_set_o  (overflow_set)
   );
 
   // ==========================================================================
