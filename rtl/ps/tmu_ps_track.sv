@@ -56,11 +56,15 @@ module tmu_ps_track
   // Run window
   // ==========================================================================
   logic clear;
-  logic failed_q;  // a failing check ends the run, later results are ignored
+  logic idle;
+  logic ended_q;
   logic active;
 
+  // Verdict and stop state is cleared while idle rather than by the start
+  // pulse, so that a stop taken in the cycle of the start pulse is kept.
   assign clear  = ctrl_i.start || ctrl_i.flush;
-  assign active = ctrl_i.running && !ctrl_i.flush && !failed_q;
+  assign idle   = !ctrl_i.running || ctrl_i.flush;
+  assign active = ctrl_i.running && !ctrl_i.flush;
 
   // ==========================================================================
   // Entry queue
@@ -116,6 +120,7 @@ module tmu_ps_track
   // Result checks
   // ==========================================================================
   logic [VNUM_W-1:0] count_q;
+  logic [VNUM_W-1:0] number;
   logic              take;
   logic              tg_error;
   logic              no_entry;
@@ -124,14 +129,29 @@ module tmu_ps_track
   logic              check_fail;
   logic              result_ok;
 
-  assign take       = res_valid_i && active;
+  // A result in the cycle of the start pulse is the first of the new run
+  assign number     = ctrl_i.start ? '0 : count_q;
+
+  assign take       = res_valid_i && active && !ended_q;
   assign tg_error   = res_data_i.error;
   assign no_entry   = (level_q == '0);
-  assign seq_bad    = (res_data_i.seq != count_q[RES_SEQ_W-1:0]);
+  assign seq_bad    = (res_data_i.seq != number[RES_SEQ_W-1:0]);
   assign last_bad   = (res_last_i != head.last);
   assign check_fail = take && (tg_error || no_entry || seq_bad || last_bad);
   assign result_ok  = take && !check_fail;
   assign pop        = result_ok;
+
+  // A failing check or the END result ends the run, and results in the
+  // cycle after it are ignored although RUNNING is still set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= 1'b0;
+    end else if (idle) begin
+      ended_q <= 1'b0;
+    end else if (check_fail || (result_ok && head.last)) begin
+      ended_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Result use
@@ -181,28 +201,23 @@ module tmu_ps_track
       iter_vnum_q    <= '0;
       stop_taken_q   <= 1'b0;
       stop_req_q     <= 1'b0;
-      failed_q       <= 1'b0;
-    end else if (clear) begin
+    end else if (idle) begin
       iter_fail_q    <= '0;
       waiting_q      <= 1'b0;
       verdict_pass_q <= 1'b0;
       iter_last_q    <= 1'b0;
       stop_taken_q   <= 1'b0;
       stop_req_q     <= 1'b0;
-      failed_q       <= 1'b0;
     end else begin
-      if (check_fail) begin
-        failed_q <= 1'b1;
-      end
-
-      // Iteration mask, restarted after every iteration end
+      // Iteration mask, restarted after every iteration end. An iteration
+      // that ends after a stop gets no verdict.
       if (iter_end) begin
         iter_fail_q    <= '0;
-        waiting_q      <= 1'b1;
+        waiting_q      <= !stop_taken_q;
         verdict_pass_q <= (iter_mask == '0);
         iter_last_q    <= head.match_last;
         iter_addr_q    <= head.addr;
-        iter_vnum_q    <= count_q;
+        iter_vnum_q    <= number;
       end else if (body_result) begin
         iter_fail_q <= iter_mask;
       end
@@ -265,15 +280,13 @@ module tmu_ps_track
       result_err_q.valid  <= check_fail;
       timeout_err_q.valid <= timeout;
 
-      if (ctrl_i.start) begin
-        count_q <= '0;
-      end else if (take) begin
-        count_q <= count_q + 1'b1;
+      if (ctrl_i.start || take) begin
+        count_q <= number + VNUM_W'(take);
       end
 
       if (plain_fail) begin
         fail_q.kind <= KIND_FAIL;
-        fail_q.vnum <= count_q;
+        fail_q.vnum <= number;
         fail_q.addr <= head.addr;
         fail_q.mask <= res_data_i.fail;
       end else if (timeout) begin
@@ -288,7 +301,7 @@ module tmu_ps_track
         result_err_q.cause <= tg_error ? '0
                             : no_entry ? CAUSE_NO_ENTRY : seq_bad ? CAUSE_SEQ : CAUSE_LAST;
         result_err_q.addr <= no_entry ? '0 : head.addr;
-        result_err_q.vnum <= count_q;
+        result_err_q.vnum <= number;
       end
 
       if (timeout) begin
