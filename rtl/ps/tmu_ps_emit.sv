@@ -157,6 +157,7 @@ module tmu_ps_emit
       wait_q         <= 1'b0;
       stop_pending_q <= 1'b0;
       repeat_q       <= '0;
+      last_addr_q    <= '0;
     end else begin
       if (load_stop || load_error || (load_line && line_is_end && last_repeat)) begin
         done_q <= 1'b1;
