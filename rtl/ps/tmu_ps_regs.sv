@@ -367,6 +367,9 @@ module tmu_ps_regs
     if (!rst_ni) begin
       vector_high_q <= '0;
       result_high_q <= '0;
+    end else if (start_cmd) begin
+      vector_high_q <= '0;
+      result_high_q <= '0;
     end else if (read_ok) begin
       if (paddr_i == ADDR_VECTOR_COUNT_LO) begin
         vector_high_q <= cleared ? '0 : vector_count_i[VNUM_W-1:APB_DATA_W];
