@@ -455,18 +455,22 @@ following table.
 
 Every vector taken at the port enters the in-flight tracker in the cycle it is
 taken. An entry holds the vector's line address and its marks (pad, match
-body, iteration end, last iteration, END). The tracker holds 64 entries. The
-emitter loads no vector while the tracker holds 63 or more entries, so the
-vector in the output register always has a place. Behind the timing
-generator about 52 vectors at most are in flight (16 in its input FIFO, a few
-in its issue pipeline and up to 32 issued without a result), so this never
-happens.
+body, iteration end, last iteration, END). A pad holds the line of the last
+line whose vector was loaded before it in the run, or 0 when there is none,
+and the END pad of a pattern error holds the line with the error. These lines
+are seen only in the error record (section 9). The tracker holds 64 entries.
+The emitter loads no vector while the tracker holds 63 or more entries, so the
+vector in the output register always has a place. Behind the timing generator
+about 52 vectors at most are in flight (16 in its input FIFO, a few in its
+issue pipeline and up to 32 issued without a result), so this never happens.
 
-Results are taken from the cycle after the START access until the run ends,
-and never from cycle e + 1 of section 8.3 on, at most one per clock. Each result is paired with the oldest entry, whose vector number is
-the number of results taken before it in the run. A result pairs only with
-vectors taken in earlier cycles. Its checks are made in the following order,
-and the first one that fails decides the error.
+Results are taken at most one per clock, from the cycle after the START access
+through the cycle of the END result (section 8.2), and never from cycle e + 1
+of section 8.3 on. A result in the cycle after the START access is the first
+of the new run. Each result is paired with the oldest entry, whose vector
+number is the number of results taken before it in the run. A result pairs
+only with vectors taken in earlier cycles. Its checks are made in the
+following order, and the first one that fails decides the error.
 
 .. list-table:: Result checks
    :header-rows: 1
@@ -550,11 +554,15 @@ after t + 1 in which the register is free and the tracker is not full, so it
 is valid at the port in cycle t + 2 when the port took the vector before it.
 The rest of the pattern, including the remaining repeats of the current line,
 is not sent, fetching ends and the line queue is emptied. STATUS.STOPPED and
-IRQ_FLAGS.STOP are set, and the run ends normally after the END pad's result.
+IRQ_FLAGS.STOP are set from the cycle after the END pad is loaded, and the run
+ends normally after the END pad's result.
 
 When the stop is taken after the vector with END has been loaded, nothing
 changes, and STOPPED and IRQ_FLAGS.STOP stay clear. From cycle t + 1 on the
-instance takes no match decision and is neutral on the verdict ports.
+instance takes no match decision and is neutral on the verdict ports. An
+iteration whose end result arrives after cycle t forms no verdict, so
+MATCH_WAIT stays clear. A stop can be taken in the cycle after the START
+access, and the run then sends only the END pad.
 
 7. Fail Capture
 ===============
@@ -566,10 +574,10 @@ A failing vector is the passing result of a vector outside every match body
 and not a pad, with a nonzero fail mask. Each failing vector adds one to
 FAIL_COUNT and one to PIN_FAIL[p] for every pin p set in its fail mask. A
 match timeout adds one to FAIL_COUNT and nothing to PIN_FAIL. FAIL_COUNT
-saturates at 2^32 - 1 and PIN_FAIL at 65,535. A failing vector of result
-cycle f is counted and captured in cycle f + 1, and a match timeout of
-decision cycle d in cycle d + 1, so both are seen by an access from the cycle
-after. Only pads are in flight between an iteration end and its decision, so
+saturates at 2^32 - 1 and PIN_FAIL at 65,535. A failing vector of result cycle
+f is counted and captured in cycle f + 1, and a match timeout of decision
+cycle d in cycle d + 1. The new counts are seen by an access from cycle f + 2
+(d + 2). Only pads are in flight between an iteration end and its decision, so
 a match timeout never meets a failing vector in one cycle.
 
 7.2 Capture entries
@@ -969,10 +977,10 @@ STATUS flags other than RUNNING and MATCH_WAIT, the error record and every
 count are cleared by START and keep their values after the run. A read of
 VECTOR_COUNT_LO or RESULT_COUNT_LO latches bits 39:32 of the same count, and
 the HI register returns the latched value, so a LO read followed by a HI read
-gives one consistent 40-bit value. RESULT_COUNT counts every result taken
-(section 6.2), the one that fails a check included. ``irq_o`` is high in the
-cycle after a bit of IRQ_FLAGS and its enable are both set, until the cycle
-after no such pair is left.
+gives one consistent 40-bit value. START clears the latched bits as well.
+RESULT_COUNT counts every result taken (section 6.2), the one that fails a
+check included. ``irq_o`` is high in the cycle after a bit of IRQ_FLAGS and its
+enable are both set, until the cycle after no such pair is left.
 
 10.3 Memory access
 ------------------
@@ -1005,7 +1013,7 @@ with the port ready and the tracker below 63 entries unless stated.
      - ``verdict_ready_o`` low from d + 1, pads valid through d + 3, the
        chosen line's first vector valid in d + 4
    * - failing result, f
-     - counts and capture entry from f + 1, stop request from f + 1 with
+     - counts and capture entry from f + 2, stop request from f + 1 with
        STOP_ON_FAIL
    * - stop taken, t
      - END pad valid in t + 2 when the register is free in t + 1, verdict
@@ -1033,10 +1041,12 @@ Requests that meet on one resource resolve as listed in the following table.
    * - result in the cycle of the START access
      - ignored, results are taken from the next cycle
    * - result in the cycle after START with no vector sent yet
-     - result sequence error, cause 0
+     - result sequence error, cause 0, at vector 0, and RESULT_COUNT is 1
    * - result in the cycle in which its vector is taken
      - paired with the oldest entry taken before that cycle, so a result
        sequence error when there is none
+   * - result in the cycle after the END result
+     - ignored, the run has ended
    * - END result in the cycle of an ABORT access, or earlier
      - the run ends normally and the ABORT has no effect
    * - END result in the cycle after an ABORT access
@@ -1049,6 +1059,8 @@ Requests that meet on one resource resolve as listed in the following table.
    * - decision and stop taken in one cycle
      - the stop wins, the decision is not taken and no match timeout is
        recorded
+   * - stop in the cycle after the START access
+     - taken, the run sends only the END pad
    * - stop after the vector with END has been loaded
      - no effect
    * - stop and a pattern error line at the head of the queue
@@ -1122,6 +1134,10 @@ only at a clock edge.
    * - counts and flags
      - emitter, tracker and capture to regs
      - registered, cleared by start
+   * - ``stopped_set``, ``overflow_set``
+     - emitter and capture to regs
+     - pulses in the cycle before STOPPED and OVERFLOW rise, so each IRQ_FLAGS
+       bit rises with its STATUS bit
 
 The 4-clock latency after a decision is the decision register in the
 tracker, the pattern memory read, the line queue write and the emitter's
