@@ -332,6 +332,9 @@ module tmu_ps_track
               clk_i, rst_ni)
   `TMU_ASSERT(a_one_stop, take_stop |=> !take_stop, clk_i, rst_ni)
   `TMU_ASSERT(a_fail_or_timeout, !(plain_fail && timeout), clk_i, rst_ni)
+  `TMU_ASSERT(a_no_wait_after_stop, stop_taken_q |-> !waiting_q, clk_i, rst_ni)
+  `TMU_ASSERT(a_fresh_at_start, ctrl_i.start |-> !stop_taken_q && !waiting_q && !ended_q, clk_i,
+              rst_ni)
 
   // Corner cases
   `TMU_COVER(c_full, full_q, clk_i, rst_ni)
@@ -342,5 +345,8 @@ module tmu_ps_track
   `TMU_COVER(c_last_error, check_fail && !tg_error && !no_entry && !seq_bad, clk_i, rst_ni)
   `TMU_COVER(c_no_entry, check_fail && !tg_error && no_entry, clk_i, rst_ni)
   `TMU_COVER(c_tg_error, check_fail && tg_error, clk_i, rst_ni)
+  `TMU_COVER(c_result_at_start, take && ctrl_i.start, clk_i, rst_ni)
+  `TMU_COVER(c_stop_at_start, take_stop && ctrl_i.start, clk_i, rst_ni)
+  `TMU_COVER(c_iter_end_after_stop, iter_end && stop_taken_q, clk_i, rst_ni)
 
 endmodule
