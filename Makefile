@@ -139,6 +139,22 @@ synth-ps:
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(PS_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(PS_SYN_BUILD) --top tmu_ps_top --nickname ps
 
+# Layout of the whole pattern sequencer
+PS_PNR_HOME  ?= $(abspath $(BUILD))/pnr_ps
+
+.PHONY: pnr-ps
+pnr-ps:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(PS_PNR_HOME)/tmu_ps_top
+	mkdir -p $(PS_PNR_HOME)/tmu_ps_top/src
+	cp -r rtl $(PS_PNR_HOME)/tmu_ps_top/src/
+	git log -1 --format='%H %s' > $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
+	git status --porcelain -- rtl >> $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
+	  WORK_HOME=$(PS_PNR_HOME)/tmu_ps_top TMU_SRC=$(PS_PNR_HOME)/tmu_ps_top/src finish \
+	  > $(PS_PNR_HOME)/tmu_ps_top/flow.log 2>&1 || { echo "FAIL: flow stopped, see $(PS_PNR_HOME)/tmu_ps_top/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(PS_PNR_HOME) tmu_ps_top
+
 # Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
 TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
 
