@@ -3,6 +3,7 @@
 # check_tg.py : issue and result rules of the TG model in a PS log
 # ============================================================================
 
+import bisect
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -145,8 +146,9 @@ def expected_run(model, takes, start, aborts, stop, result_cycles):
             break
         word = takes[index][1]
         issues.append((cycle, index, word, t0))
-        in_flight = sum(1 for earlier in range(index)
-                        if earlier >= len(result_cycles) or result_cycles[earlier] > cycle)
+        # Results leave in vector order, so their cycles are sorted
+        in_flight = index - bisect.bisect_right(result_cycles, cycle, 0,
+                                                min(index, len(result_cycles)))
         if in_flight >= FLIGHT_DEPTH:
             error = (cycle, 0, "flight", index)
             break
@@ -200,7 +202,9 @@ def check_run(instance, model, trace, arm, next_arm, report):
     start = starts[0]
     takes = [(cycle, number(fields[0])) for cycle, fields in lines["vec"]]
     aborts = [cycle for cycle, _ in lines["tgabort"]]
-    stop = lines["tgreset"][0][0] if lines["tgreset"] else next_arm
+    # A reset early in the cycle of the arm belongs to the run before
+    resets = [cycle for cycle, _ in lines["tgreset"] if cycle > arm]
+    stop = resets[0] if resets else next_arm
 
     results = [(cycle, number(fields[0]), int(fields[1])) for cycle, fields in lines["res"]]
     result_cycles = [cycle for cycle, result, _ in results if not result & ERROR_BIT]
@@ -322,6 +326,7 @@ def check_ready(instance, model, trace, arm, next_arm, takes, issues, differ):
         take_at[cycle] += 1
     for issue in issues:
         issue_at[issue[0]] += 1
+    end_takes = {take[0] for take in takes if take[1] & END_BIT}
     end_taken = False
     state = "IDLE"
     value = 0
@@ -342,7 +347,7 @@ def check_ready(instance, model, trace, arm, next_arm, takes, issues, differ):
             differ(cycle, f"not ready with state {state}, level {level}")
             return
         level += take_at[cycle] - issue_at[cycle]
-        end_taken = end_taken or any(take[0] == cycle and take[1] & END_BIT for take in takes)
+        end_taken = end_taken or cycle in end_takes
 
 
 # ----------------------------------------------------------------------------
