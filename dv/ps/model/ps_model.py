@@ -295,17 +295,19 @@ class Field:
 
     def __init__(self, value):
         self.events = [(-NEVER, -NEVER, value)]
+        self.early = [(-NEVER, 0, value)]
+        self.late = [(-NEVER, 0, value)]
 
     def assign(self, vmin, value, vmax=None):
-        self.events.append((vmin, vmin if vmax is None else vmax, value))
+        vmax = vmin if vmax is None else vmax
+        order = len(self.events)
+        self.events.append((vmin, vmax, value))
+        bisect.insort(self.early, (vmin, order, value))
+        bisect.insort(self.late, (vmax, order, value))
 
     def at(self, cycle, late=False):
-        best = None
-        for order, (vmin, vmax, value) in enumerate(self.events):
-            visible = vmax if late else vmin
-            if visible <= cycle and (best is None or (visible, order) >= best[0]):
-                best = ((visible, order), value)
-        return best[1]
+        series = self.late if late else self.early
+        return series[bisect.bisect_right(series, (cycle, NEVER)) - 1][2]
 
     def certain(self, cycle):
         early = self.at(cycle)
@@ -987,17 +989,17 @@ class InstanceModel:
     def form_verdict(self, run, cycle, item, vector):
         mask = run.iter_mask
         run.iter_mask = 0
-        if run.stop_t is not None and run.stop_t <= cycle:
-            return
         run.waiting = {"r": cycle, "pass": mask == 0, "mask": mask, "line": item.line,
                        "vector": vector}
         run.verdicts.append([cycle, mask == 0, None])
+
+        # After a stop the verdict still waits, and is never decided
         self.fields["match_wait"].assign(cycle + 1, 1)
 
     def count_fail(self, run, cycle, vector, line, mask, kind):
         self.fail_count.add(cycle)
         for pin in range(PINS):
-            if mask >> pin & 1:
+            if kind == 0 and mask >> pin & 1:
                 self.pin_count[pin].add(cycle)
         entries = self.capture_count.total()
         self.capture_count.add(cycle)
@@ -1005,10 +1007,12 @@ class InstanceModel:
             self.capture[entries] = (vector & VNUM_MASK) | (line << 40) | (mask << 52) | \
                 (kind << 60)
         else:
-            visible = cycle + 2
+            # Detected in the cycle the fail is counted, shown two cycles
+            # later like every other error
+            visible = cycle + 3
             if self.overflow_from is None:
                 self.overflow_from = visible
-                self.fields["overflow"].assign(visible, 1)
+                self.fields["overflow"].assign(visible - 1, 1, visible)
             self.flag_events.append((visible, visible, "set", IRQ_OVERFLOW))
         if run.stop_on_fail and run.request_from is None:
             run.request_from = cycle + 1
@@ -1028,8 +1032,6 @@ class InstanceModel:
             run.stop_t = cycle
             if run.end_taken is not None or run.mode == "done":
                 run.stop_effective = False
-            if run.waiting is not None:
-                self.fields["match_wait"].assign(cycle + 1, 0, NEVER)
 
     def on_decision(self, run, cycle):
         waiting = run.waiting
