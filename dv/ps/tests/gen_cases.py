@@ -63,6 +63,7 @@ APB_FIRST       = 8
 REG_COST        = 2
 MEM_COST        = 6
 POLL_MARGIN     = 200
+TG_START_DELAY  = 21    # START setup to TG start, the FIFO full at P = T
 
 
 # ============================================================================
@@ -142,6 +143,7 @@ class Case:
         self.commands = [[], []]
         self.clock = [APB_FIRST, APB_FIRST]
         self.loaded = [{}, {}]
+        self.manual = [False, False]
         self.period = [T, T]
         self.ready = [100, 100]
         self.latency = [LATENCY_COMPARE, LATENCY_COMPARE]
@@ -153,8 +155,13 @@ class Case:
     def check(self, text):
         self.checks.append(f"#check {text}")
 
-    def tg(self, inst, auto=16, period=None, ready=None, latency=None, underrun=None):
-        self.set(f"tg_auto {inst} {auto}")
+    def tg(self, inst, auto=16, period=None, ready=None, latency=None, underrun=None,
+           manual=False):
+        """Auto-started TG models start only together in gate mode and, so a
+        manual model is armed and started by each START instead."""
+        self.manual[inst] = manual
+        if not manual:
+            self.set(f"tg_auto {inst} {auto}")
         if period is not None:
             self.period[inst] = max(period.values()) if isinstance(period, dict) else period
             sets = period if isinstance(period, dict) else {tset: period for tset in range(64)}
@@ -219,7 +226,11 @@ class Case:
         self.write(inst, IRQ_EN, irq_en)
 
     def start(self, inst, at=None):
-        return self.write(inst, CTRL, START, at=self.clock[inst] if at is None else at)
+        at = self.clock[inst] if at is None else at
+        if self.manual[inst]:
+            self.set(f"tg_arm {inst} {at}")
+            self.set(f"tg_start {inst} {at + TG_START_DELAY}")
+        return self.write(inst, CTRL, START, at=at)
 
     def budget(self, inst, program, start, extra=0):
         vectors, iterations = bound(program, start)
@@ -550,10 +561,11 @@ def case_pattern_error(cause):
             "END in a match body", "ENDLOOP with nothing, a call or the match innermost",
             "RETURN with nothing, a loop or the match innermost",
             "ENDMATCH with nothing, a loop or a call innermost"][cause]
-    case = Case(f"ps_perr_cause{cause}", [
+    case = Case(f"ps_perr_cause{cause}", sync="loop", purpose=[
         f"Pattern error of cause {cause}, {what}, at every word position. Every",
         "vector before the line is sent with its repeats and an END pad replaces",
-        "the line. Instance 1 reaches the same errors in sync mode."])
+        "the line. Instance 1 reaches the same errors in sync mode, with its own",
+        "verdict and stop as its decision and stop inputs."])
     for inst in (0, 1):
         case.tg(inst)
     for position in range(4):
@@ -622,19 +634,23 @@ def case_match_timeout():
         "Match loops of 4 iterations that never pass: without STOP_ON_FAIL the run",
         "goes on after the timeout, which is counted and captured, and with it the",
         "timeout requests a stop and an END pad follows the decision. In the first",
-        "run a failing vector before the match is captured ahead of the timeout."])
+        "run a failing vector before the match is captured ahead of the timeout,",
+        "and in the third it stops the run while the first iteration end is in",
+        "flight, so its verdict waits undecided until the run ends."])
     case.tg(0)
     case.set("dev_status 0 0 6 1000")
     case.set("dev_status 0 7 8 2")
-    for run, config in enumerate((LOCAL, LOCAL | STOP_ON_FAIL)):
+    notes = ("timeout", "timeout with STOP_ON_FAIL",
+             "stop taken before the first iteration end result")
+    for run, (config, tset) in enumerate(((LOCAL, 8), (LOCAL | STOP_ON_FAIL, 0),
+                                          (LOCAL | STOP_ON_FAIL, 8))):
         program = Program(0x780 + 0x10 * run)
         program.put(code=COMPARE_ALL)
-        program.put(code=COMPARE_ALL if run else codes(D0, D0, D0, D0, D0, D0, D0, CL), tset=8)
+        program.put(code=codes(D0, D0, D0, D0, D0, D0, D0, CL), tset=tset)
         match_block(program, 4, 6, body_lines=2)
         straight(program, 6, code=COMPARE_ALL, repeat=1)
         program.put(END)
-        case.run(0, program, start=0x780 + 0x10 * run, config=config,
-                 note="timeout" + (" with STOP_ON_FAIL" if config & STOP_ON_FAIL else ""))
+        case.run(0, program, start=0x780 + 0x10 * run, config=config, note=notes[run])
     return case
 
 
@@ -712,8 +728,8 @@ def case_review_2():
         "mode. Then both run in sync mode and instance 1, the slower, ends inside",
         "its match loop by a TG error, by ABORT and by a reset, so instance 0",
         "decides alone from then on and never hangs."])
-    case.tg(0)
-    case.tg(1, latency=(12, 40, 0), underrun=1)
+    case.tg(0, manual=True)
+    case.tg(1, latency=(12, 40, 0), underrun=1, manual=True)
     case.set("dev_status 0 0 3 3")
     case.set("dev_status 1 0 3 1000")
     program = sync_program(0xA00, 5, 3)
@@ -840,12 +856,12 @@ def case_stop_local():
     return case
 
 
-def long_program(base, code=COMPARE_ALL):
+def long_program(base, code=COMPARE_ALL, tset=0):
     program = Program(base)
-    program.put(LOOP, arg=20)
-    program.put(code=code, repeat=200)
-    program.put(ENDLOOP, code=DRIVE_ALT)
-    program.put(END)
+    program.put(LOOP, arg=20, tset=tset)
+    program.put(code=code, repeat=200, tset=tset)
+    program.put(ENDLOOP, code=DRIVE_ALT, tset=tset)
+    program.put(END, tset=tset)
     return program
 
 
@@ -854,8 +870,8 @@ def case_abort():
         "ABORT in mid-run inside a long repeat, ABORT while idle (no effect), a",
         "CTRL write with both commands (PSLVERR), and ABORT in a match wait of",
         "instance 0, which waits in sync mode for the slower instance 1."])
-    case.tg(0, underrun=1)
-    case.tg(1, latency=(10, 40, 0))
+    case.tg(0, underrun=1, manual=True)
+    case.tg(1, latency=(10, 40, 0), manual=True)
     case.set("dev_status 0 0 3 1000")
     case.set("dev_status 1 0 3 1000")
     program = long_program(0xD00)
@@ -891,7 +907,7 @@ def case_abort():
 
 
 def case_tg_error_restart():
-    case = Case("ps_tg_error_restart", [
+    case = Case("ps_tg_error_restart", sync="loop", purpose=[
         "A TG error result at P = T with vectors still in the tracker and in the",
         "output register ends the run at once, then a restart runs normally.",
         "Instance 1 does the same with an error on the last vector before END."])
@@ -910,7 +926,7 @@ def case_tg_error_restart():
 
 
 def case_review_5():
-    case = Case("ps_review_5", [
+    case = Case("ps_review_5", sync="loop", purpose=[
         "Design review, pattern sequencer finding 5: at P = 1.5 T the output",
         "register mostly holds a vector that is not taken. A TG error ends the",
         "run, and the next run must start with its own vector 0 and pair every",
@@ -977,7 +993,7 @@ def case_idle_results():
 
 
 def case_reset_midrun():
-    case = Case("ps_reset_midrun", [
+    case = Case("ps_reset_midrun", sync="loop", purpose=[
         "A reset of instance 0 in mid-run, with its TG model reset in the same",
         "cycle. The STATUS poll in progress completes in the first cycle PREADY is",
         "high after the reset, and every register reads its reset value. A run",
@@ -1156,21 +1172,38 @@ def case_irq_race():
 def case_start_results():
     case = Case("ps_start_results", [
         "START swept across the results of an aborted run that the TG model still",
-        "delivers at P = 4 T, so results arrive in the START cycle (ignored), in",
+        "delivers at P = 8 T, so results arrive in the START cycle (ignored), in",
         "the cycle after with no vector (sequence error, cause 0) and after the",
-        "first vector (sequence error on SEQ or the last flag)."])
-    case.tg(0, period=4 * T, underrun=1)
-    program = long_program(0x240)
+        "first vector (sequence error on SEQ, cause 1). Then a run is aborted",
+        "while the TG model is armed with six of its vectors, and the next run's",
+        "END entry meets a result without the last flag (cause 2)."])
+    case.tg(0, underrun=1)
+    case.set(f"tg_period 0 1 0x{8 * T:x}")
+    program = long_program(0x240, tset=1)
     case.program(0, program)
-    case.setup(0, 0x240)
-    for offset in range(0, 24, 3):
+    for offset in range(8):
+        case.note(0, f"START {offset} cycles after the run is idle")
+        case.setup(0, 0x240, pad_set=1)
         at = case.start(0)
-        case.write(0, CTRL, ABORT, at=at + 120)
-        case.start(0, at=at + 122 + offset)
+        case.write(0, CTRL, ABORT, at=at + 160)
+        case.start(0, at=at + 162 + offset)
         case.wait_idle(0, 200)
         case.readback(0, entries=0)
-        case.set(f"tg_abort 0 {at + 122 + offset + 200}")
-        case.wait(0, 400)
+        case.set(f"tg_abort 0 {at + 162 + offset + 200}")
+        case.wait(0, 300)
+
+    case.note(0, "aborted while the TG model is armed")
+    short = Program(0x280)
+    short.put(code=DRIVE_ALT, repeat=6)
+    short.put(END, code=COMPARE_ALL)
+    case.program(0, short)
+    case.setup(0, 0x240)
+    at = case.start(0)
+    case.write(0, CTRL, ABORT, at=at + 10)
+    case.setup(0, 0x280)
+    case.start(0, at=at + 40)
+    case.wait_idle(0, 200)
+    case.readback(0, entries=0)
     return case
 
 
@@ -1334,7 +1367,8 @@ def case_random(number, ready, period, rate, long_repeat=0.05):
         "Random programs on a fixed seed: any line any operation with legal",
         f"nesting, forward jumps and calls to every word position, ready {ready}",
         f"percent, P = {period / T:g} T, random fails of {rate} per mille of compared",
-        "pins. Both instances run their own programs in local mode."], seed=number)
+        "pins. Both instances run their own programs in local mode."], seed=number,
+        sync="loop")
     for inst in (0, 1):
         case.tg(inst, period=period, ready=ready, latency=(6, 18, 2))
         case.set(f"dev_rate {inst} {rate}")
@@ -1353,7 +1387,8 @@ def case_target_rate(number):
     case = Case(f"ps_target_rate_{number}", [
         "Random programs into an always-ready port at P = T, for target-ps-rate:",
         "no cycle without a vector from the first vector to END. Match bodies",
-        "compare pin 0 against random fails of the device model."], seed=100 + number)
+        "compare pin 0 against random fails of the device model."], seed=100 + number,
+        sync="loop")
     for inst in (0, 1):
         case.tg(inst, period=T)
         case.set(f"dev_rate {inst} 150")
@@ -1367,25 +1402,21 @@ def case_target_rate(number):
 
 
 def case_target_latency():
-    case = Case("ps_target_latency", [
-        "Match loops of one to eight body lines at every position for",
-        "target-ps-latency, in local mode on instance 0 and in sync mode on both,",
-        "with random fails of 30 percent per compared pin."])
+    case = Case("ps_target_latency", sync="loop", purpose=[
+        "Match loops of one to eight body lines starting at every position for",
+        "target-ps-latency, in local mode on both instances, with random fails",
+        "of 30 percent per compared pin. Instance 1 has latencies of 8 and 22."])
     case.tg(0)
     case.tg(1, latency=(8, 22, 0))
-    case.set("dev_rate 0 300")
-    case.set("dev_rate 1 300")
-    for position in range(4):
-        program = Program(0x100 * position + position)
-        for body in (0, 1, 3, 7):
-            match_block(program, 4, 1, body_lines=body)
-        program.put(END)
-        case.run(0, program, start=0x100 * position + position, note=f"position {position}")
-    program = Program(0x500)
-    for body in (0, 2, 5):
-        match_block(program, 6, 1, body_lines=body)
-    program.put(END)
-    case.run_both([program, program], start=0x500, note="sync mode")
+    for inst in (0, 1):
+        case.set(f"dev_rate {inst} 300")
+        for position in range(4):
+            program = Program(0x100 * position + position)
+            for body in (0, 1, 3, 7):
+                match_block(program, 4, 1, body_lines=body)
+            program.put(END)
+            case.run(inst, program, start=0x100 * position + position,
+                     note=f"position {position}")
     return case
 
 
