@@ -63,15 +63,17 @@ def target_latency(outcomes):
 
 
 def target_fail(outcomes):
-    total = {"results": 0, "longest": 0, "failing": 0, "captured": 0, "matched": 0}
+    total = {"results": 0, "longest": 0, "failing": 0, "captured": 0, "matched": 0,
+             "counted": 0}
     for outcome in outcomes:
         for key, value in outcome.fail_figures().items():
             total[key] = max(total[key], value) if key == "longest" else total[key] + value
     print(f"target-ps-fail: {total['failing']} of {total['results']} results failing, "
-          f"longest run of one result per clock {total['longest']}, "
-          f"{total['matched']} of {total['captured']} capture halves bit-exact "
-          f"(target {2 * CAPTURE_ENTRIES} per case, every fail counted)")
+          f"longest run of one result per clock {total['longest']}, FAIL_COUNT "
+          f"{total['counted']}, {total['matched']} of {total['captured']} capture halves "
+          f"bit-exact (target: every fail counted, {2 * CAPTURE_ENTRIES} halves per case)")
     return (total["results"] > 0 and total["failing"] == total["results"] and
+            total["counted"] == total["failing"] and
             total["captured"] >= 2 * CAPTURE_ENTRIES * len(outcomes) and
             total["matched"] == total["captured"] and total["longest"] > CAPTURE_ENTRIES)
 
@@ -82,6 +84,7 @@ TARGETS = {"rate": target_rate, "latency": target_latency, "fail": target_fail}
 def main():
     parser = argparse.ArgumentParser(description="Check pattern sequencer logs against the model.")
     parser.add_argument("--target", choices=sorted(TARGETS), help="print a target's figure")
+    parser.add_argument("--runs", action="store_true", help="print one line per run")
     parser.add_argument("files", nargs="+", help="CASE LOG, or pairs of them with --target")
     args = parser.parse_args()
     if len(args.files) % 2 or (not args.target and len(args.files) != 2):
@@ -94,6 +97,9 @@ def main():
         status = max(status, code)
         if outcome is not None:
             outcomes.append(outcome)
+            if args.runs:
+                for line in outcome.run_lines():
+                    print(f"  {line}")
     if args.target:
         if len(outcomes) != len(pairs) or not TARGETS[args.target](outcomes):
             print(f"target-ps-{args.target}: MISSED")

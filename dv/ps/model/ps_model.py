@@ -366,6 +366,8 @@ class Run:
         self.request_from = None
         self.stop_t = None
         self.stop_effective = None
+        self.stop_waiting = False
+        self.end_waiting = False
         self.end_taken = None
         self.end_kind = None
         self.r = None               # normal end, END result cycle
@@ -853,6 +855,7 @@ class InstanceModel:
     def end_at_once(self, run, cycle, kind):
         run.e = cycle
         run.end_kind = kind
+        run.end_waiting = run.waiting is not None
         gone = cycle + 2
         self.fields["running"].assign(gone, 0)
         self.fields["end_cause"].assign(gone, END_ABORT if kind == "abort" else END_ERROR)
@@ -993,8 +996,12 @@ class InstanceModel:
                        "vector": vector}
         run.verdicts.append([cycle, mask == 0, None])
 
-        # After a stop the verdict still waits, and is never decided
-        self.fields["match_wait"].assign(cycle + 1, 1)
+        # After a stop no decision is taken, and MATCH_WAIT is left open
+        # until the run ends
+        if run.stop_t is not None and run.stop_t < cycle:
+            self.fields["match_wait"].assign(cycle + 1, 1, NEVER)
+        else:
+            self.fields["match_wait"].assign(cycle + 1, 1)
 
     def count_fail(self, run, cycle, vector, line, mask, kind):
         self.fail_count.add(cycle)
@@ -1030,8 +1037,11 @@ class InstanceModel:
             taken = bool(self.levels["stop"][cycle])
         if taken:
             run.stop_t = cycle
+            run.stop_waiting = run.waiting is not None
             if run.end_taken is not None or run.mode == "done":
                 run.stop_effective = False
+            if run.waiting is not None:
+                self.fields["match_wait"].assign(cycle + 1, 0, NEVER)
 
     def on_decision(self, run, cycle):
         waiting = run.waiting
@@ -1290,9 +1300,30 @@ class Outcome:
                 found.extend(run.latencies)
         return found
 
-    def fail_figures(self):
-        figures = {"results": 0, "longest": 0, "failing": 0, "captured": 0, "matched": 0}
+    def run_lines(self):
+        """One line per run, for reading what a case reached."""
+        lines = []
         for model in self.models:
+            for run in model.runs:
+                decided = [verdict for verdict in run.verdicts if verdict[2] is not None]
+                stop = "none"
+                if run.stop_t is not None:
+                    stop = f"{run.stop_t} ({'END pad' if run.stop_effective else 'no effect'}" \
+                           f"{', in a wait' if run.stop_waiting else ''})"
+                errors = ",".join(f"{code}.{cause}" for _, code, cause, *_ in run.pulses)
+                end = run.r if run.r is not None else run.e
+                kind = (run.end_kind or "open") + (" in a wait" if run.end_waiting else "")
+                lines.append(f"instance {model.index} start {run.a}: {kind} "
+                             f"in {end}, {run.vnum} vectors, {run.results} results, "
+                             f"{len(decided)} decisions, stop {stop}, errors {errors or 'none'}")
+        return lines
+
+    def fail_figures(self):
+        figures = {"results": 0, "longest": 0, "failing": 0, "captured": 0, "matched": 0,
+                   "counted": 0}
+        for model in self.models:
+            reads = [access.rdata for access in model.reads if access.addr == FAIL_COUNT]
+            figures["counted"] += reads[-1] if reads else 0
             cycles = sorted(model.trace.results)
             longest = streak = 0
             previous = None
