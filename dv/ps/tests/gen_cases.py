@@ -603,18 +603,21 @@ def case_review_4():
 def case_match_found():
     case = Case("ps_match_found", [
         "Match loops of 6 iterations that pass in the first, the third and the",
-        "last iteration, each through a status pin of its own timing set, and a",
-        "match of 65,536 iterations that passes in its second. Failing body",
-        "vectors are never counted."])
+        "last iteration, each through a status pin of its own timing set, one",
+        "that passes in the fourth with STOP_ON_FAIL, and a match of 65,536",
+        "iterations that passes in its second. Failing body vectors are never",
+        "counted and never request a stop."])
     case.tg(0)
-    for run, (tset, passes_at) in enumerate(((1, 1), (2, 3), (3, 6))):
+    for run, (tset, passes_at, config) in enumerate(((1, 1, LOCAL), (2, 3, LOCAL),
+                                                     (3, 6, LOCAL), (5, 4, LOCAL | STOP_ON_FAIL))):
         case.set(f"dev_status 0 0 {tset} {(passes_at - 1) * 3 + 1}")
         program = Program(0x700 + 0x10 * run)
         program.put(code=COMPARE_ALL)
         match_block(program, 6, tset, body_lines=1, repeat=1)
         program.put(END, code=COMPARE_ALL)
-        case.run(0, program, start=0x700 + 0x10 * run,
-                 note=f"match at iteration {passes_at}")
+        case.run(0, program, start=0x700 + 0x10 * run, config=config,
+                 note=f"match at iteration {passes_at}" +
+                 (" with STOP_ON_FAIL" if config & STOP_ON_FAIL else ""))
     case.set("dev_status 0 0 4 2")
     program = Program(0x740)
     program.put(MATCH, arg=0xFFFF)
@@ -729,7 +732,7 @@ def case_review_2():
         "its match loop by a TG error, by ABORT and by a reset, so instance 0",
         "decides alone from then on and never hangs."])
     case.tg(0, manual=True)
-    case.tg(1, latency=(12, 40, 0), underrun=1, manual=True)
+    case.tg(1, latency=(12, 28, 0), underrun=1, manual=True)
     case.set("dev_status 0 0 3 3")
     case.set("dev_status 1 0 3 1000")
     program = sync_program(0xA00, 5, 3)
@@ -761,7 +764,7 @@ def case_review_2():
             case.start(inst, at=at)
         end = at + 300
         if ending == "error":
-            case.set(f"tg_error 1 {60 + 7 * step}")
+            case.set("tg_error 1 1000")
         elif ending == "abort":
             case.write(1, CTRL, ABORT, at=end)
             case.set(f"tg_abort 1 {end + 2}")
@@ -784,7 +787,7 @@ def case_sync_stop():
     case.tg(1)
     case.set("dev_fail 1 20 0x04")
     program = Program(0xB00)
-    program.put(code=COMPARE_ALL, repeat=40)
+    program.put(code=COMPARE_ALL, repeat=200)
     program.put(END)
     case.run_both([program, program], start=0xB00, configs=(SYNC, SYNC | STOP_ON_FAIL))
     return case
@@ -820,8 +823,9 @@ def case_sync_stop_wait():
 def case_stop_local():
     case = Case("ps_stop_local", [
         "Stop on fail in local mode: in the middle of a long repeat, on the last",
-        "vector before END, in the pads after a match timeout, and with the port",
-        "stalled by a ready hold around the stop at P = 2 T."])
+        "vector before END, in the pads after a match timeout, with the port",
+        "stalled by a ready hold around the stop at P = 2 T, and in a repeat",
+        "followed by a line with a pattern error, which is then never recorded."])
     case.tg(0)
     case.set("dev_status 0 0 5 1000")
     for vector, pin in ((30, 4), (9, 5), (3, 6), (40, 7)):
@@ -853,6 +857,11 @@ def case_stop_local():
     case.set(f"tg_hold 0 {at + 100} 24")
     case.wait_idle(0, case.budget(0, program, 0xC30))
     case.readback(0)
+    program = Program(0xC40)
+    program.put(code=codes(D0, D0, D0, D0, CL), repeat=100)
+    program.put(op=0xE)
+    case.run(0, program, start=0xC40, config=LOCAL | STOP_ON_FAIL,
+             note="stop while a line with a pattern error waits in the queue")
     return case
 
 
@@ -871,7 +880,7 @@ def case_abort():
         "CTRL write with both commands (PSLVERR), and ABORT in a match wait of",
         "instance 0, which waits in sync mode for the slower instance 1."])
     case.tg(0, underrun=1, manual=True)
-    case.tg(1, latency=(10, 40, 0), manual=True)
+    case.tg(1, latency=(10, 28, 0), manual=True)
     case.set("dev_status 0 0 3 1000")
     case.set("dev_status 1 0 3 1000")
     program = long_program(0xD00)
@@ -1050,8 +1059,9 @@ def case_apb_access():
         "APB access rules: reset values, unmapped and misaligned addresses, writes",
         "to read-only registers with and without strobes, byte strobes on every",
         "writable register and on pattern lines, the idle-only registers and",
-        "memories while running, START while running, both commands at once, count",
-        "reads while running with the HI latch, and IRQ_FLAGS write-one-to-clear."])
+        "memories while running, writes to counts while they change, START while",
+        "running, both commands at once, count reads while running with the HI",
+        "latch, and IRQ_FLAGS write-one-to-clear."])
     case.tg(0, period=3 * T)
     for addr in (ID, CTRL, CONFIG, START_ADDR, PAD_SET, STATUS, IRQ_EN, IRQ_FLAGS, ERR_INFO,
                  ERR_VECTOR_LO, ERR_VECTOR_HI, VECTOR_COUNT_LO, VECTOR_COUNT_HI,
@@ -1104,6 +1114,9 @@ def case_apb_access():
     case.write(0, CTRL, START)
     case.write(0, CTRL, START | ABORT)
     case.write(0, IRQ_EN, IRQ_ALL)
+    for addr in (STATUS, VECTOR_COUNT_LO, RESULT_COUNT_LO, FAIL_COUNT):
+        case.write(0, addr, 0)
+        case.read(0, addr)
     for _ in range(6):
         case.read(0, VECTOR_COUNT_HI)
         case.read(0, VECTOR_COUNT_LO)
