@@ -736,7 +736,8 @@ column is a top-level case in ``dv/ps/tests/cases``.
      - The timing generator pulses ``trig_o`` in the integer cycle of the
        vector's t0, placed from t0 like an event (section 5.1, and section
        8.3 of the Timing Generator Interface Specification).
-     - ``ps_review_3``
+     - the timing generator's ``tg_trig_*`` cases, ``tg_trig_period_1_5t``
+       for this one, because the fix is in that block
    * - 4
      - Line 0 NEXT with REPEAT 4095, line 1 a reserved operation. The fetch
        sees the error while one repeat has been sent, and making the next
@@ -769,4 +770,6 @@ column is a top-level case in ``dv/ps/tests/cases``.
      - minor
      - Vector numbers are 40 bits, modulo 2^40, with a sticky wrap flag
        (section 5.4).
-     - ``ps_review_7``
+     - ``ps_review_7``, which reads the counts of this program in mid-run
+       past 2^16 vectors and runs a loop of 65,536 iterations to its end.
+       The 2^40 wrap is not reached in simulation

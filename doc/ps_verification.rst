@@ -64,6 +64,12 @@ port monitor. The files are listed in the following table.
      - the ``test-ps`` make target
    * - ``dv/ps/known_issues.txt``
      - cases known to fail, a name and a reason each
+   * - ``dv/ps/model/ps_model.py``
+     - reference model of the sequencer (section 5)
+   * - ``dv/ps/model/check.py``
+     - check of a log against the model, and the target figures (section 6)
+   * - ``dv/ps/tests/gen_cases.py``
+     - generator of the sequencer cases (section 7)
 
 2.2 Cycle Timing
 ----------------
@@ -332,6 +338,9 @@ following table. A missing line takes the default given.
        default
    * - ``dev_status I PIN SET K``
      - status rule (section 2.5), SET -1 for any set
+   * - ``#check aligned``
+     - a comment to the testbench. The checker requires both instances to
+       take the same vectors in the same cycles
 
 3.3 Log File
 ------------
@@ -434,3 +443,327 @@ table.
    * - ``tgmodel_auto``
      - two auto-started models starting together, status pins, a model
        reset in mid-run
+
+5. Reference Model
+==================
+
+5.1 Structure
+-------------
+
+``dv/ps/model/ps_model.py`` is written from the Tynset-TMU Pattern Sequencer
+Interface Specification alone. It has two parts. The executor runs a program
+line by line as sections 4 and 5 describe it and yields the vectors in order,
+each with its line address and its marks (pad, match body, iteration end,
+last iteration, END). It checks the nesting rules when a line is reached and
+yields an END pad with the cause in place of a line that breaks one. After the
+last vector of an ENDMATCH line it waits for a decision.
+
+The instance model steps through the cycles of one instance from the log. In
+each cycle it takes the stimulus as it was applied (reset, the completed APB
+transfer, the vector taken, the result, and the decision and stop inputs) in
+that order, and keeps the register state as timelines of values with the
+cycle from which each value shows. Decisions in sync mode and stops come from
+the logged ``decision_valid_i``, ``decision_pass_i`` and ``stop_i``. Decisions
+in local mode and every verdict come from the model's own pairing of the
+logged results with its tracker. After the last cycle it derives the expected
+output levels and the expected value of every register read, and compares
+them with the log.
+
+The access phase of each logged transfer is reconstructed from the case
+file, because the APB master sets up a transfer in the first cycle at or
+after its case cycle that follows the completion of the one before. This
+gives the first cycle of the access phase, which decides whether the block
+is running for the access (section 10.1 of the specification) and how many
+wait states it had.
+
+5.2 Checks
+----------
+
+The model compares the items in the following table.
+
+.. list-table:: Checks of the model
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - vector words
+     - every taken vector bit-exact against the executor, pads only in a
+       match wait and in place of a line with a pattern error or after a stop
+   * - pads of a match wait
+     - loaded in every cycle in which the output register is free until the
+       first such cycle at or after d + 3, and the chosen line's first vector
+       valid in the cycle after it (d + 4 with the port ready)
+   * - END pad after a stop
+     - valid in the cycle after the first cycle at or after t + 1 in which
+       the register is free, and the first vector valid from t + 2 on
+   * - ``vec_valid_o``
+     - low in a + 1 to a + 3 and high from a + 4 until the vector with END is
+       taken, low while idle and from e + 2, not checked in e + 1
+   * - ``verdict_ready_o``, ``verdict_pass_o``
+     - high and neutral while idle, in reset, in local mode and from t + 1.
+       In sync mode low while running, and high with the iteration's pass bit
+       from r + 1 through the decision cycle
+   * - ``stop_req_o``
+     - in sync mode high from f + 1 or d + 1 of the first failing vector or
+       timeout through the cycle the stop is taken, low otherwise
+   * - ``irq_o``
+     - high in a cycle exactly when a flag of IRQ_FLAGS and its enable were
+       both set in the cycle before, low in reset
+   * - APB completion
+     - registers in the first cycle of the access phase and memories within
+       4 wait states, never in reset, and PREADY first three cycles after the
+       rise of ``rst_ni``
+   * - PSLVERR
+     - every case of section 10.1, with the running state of the first
+       cycle of the access phase
+   * - register reads
+     - every register and field, counts, the error record, IRQ_FLAGS,
+       PATTERN lines with their strobes and CAPTURE entries, where the
+       contents are defined
+   * - alignment
+     - with ``#check aligned``, the same vectors in the same cycles on both
+       instances
+
+5.3 Readings of the Specification
+---------------------------------
+
+Where the specification leaves a cycle or a value open, the model takes the
+readings in the following table. A value that can show in more than one cycle
+is accepted in any of them, and a field that the specification leaves open is
+not checked.
+
+.. list-table:: Readings
+   :header-rows: 1
+
+   * - Point
+     - Reading
+   * - VECTOR_COUNT and RESULT_COUNT
+     - a vector taken or a result taken in cycle c shows from c + 1 or c + 2
+   * - FAIL_COUNT, PIN_FAIL and CAPTURE_COUNT
+     - from f + 2 for a failing result in f and from d + 2 for a timeout
+       decided in d, as section 7.1 gives them (counted in f + 1, seen from
+       the cycle after)
+   * - error record and IRQ_FLAGS bits of errors
+     - from two cycles after the cycle of detection. A result error of cycle
+       e and DONE show from e + 2 and r + 2 as specified, a timeout from
+       d + 2, a pattern error two cycles after its END pad is loaded, and an
+       overflow from f + 3 because it is detected when the fail is counted
+   * - STATUS.OVERFLOW
+     - from f + 2 or f + 3
+   * - STATUS.END_SENT
+     - one or two cycles after the vector with END is taken
+   * - STATUS.STOPPED and IRQ_FLAGS.STOP
+     - any cycle from t + 1 until two cycles after the END pad is valid
+   * - STATUS.MATCH_WAIT
+     - set from r + 1 and clear from d + 1. Between a stop and the end of its
+       run it is not checked, and it is clear once RUNNING is clear
+   * - decisions and stops after an end at once
+     - taken through cycle e and never from e + 1, like results
+   * - ``stop_req_o`` after a stop
+     - low from t + 1, so section 6.4's "until the run ends" applies when no
+       stop is taken
+   * - results after the END result
+     - ignored, because the run has ended
+   * - CTRL commands
+     - only bits of byte lane 0 with ``pstrb_i[0]`` set act or cause PSLVERR
+   * - LINE of a result error
+     - not checked when the oldest entry is a pad
+   * - read data with PSLVERR
+     - not checked
+   * - wait states of unmapped and misaligned addresses
+     - up to 4 accepted, because the specification gives none for them
+   * - VECTOR_COUNT_HI and RESULT_COUNT_HI
+     - bits 39:32 of the last LO read, zero in every run simulated
+   * - tracker full
+     - ``vec_valid_o`` is not checked in the two cycles after a cycle with 63
+       or more entries, a state the TG model never causes
+
+6. Checker
+==========
+
+``python3 dv/ps/model/check.py CASE LOG`` runs the model on one case and
+prints ``PASS name``, or ``FAIL name`` with the number of differences and the
+first 20 of them in cycle order. It exits with 0 for a pass, with 1 for a
+difference and with 2 when the case or the log cannot be used, for example
+when the program reaches a line that the case never wrote. With ``--runs`` it
+also prints one line per run with its start, how and when it ended, its
+vectors, results and decisions, its stop and its errors, so that a case can
+be seen to reach what it was written for.
+
+With ``--target NAME`` the checker takes several case and log pairs, checks
+each, and prints the figure of the target (section 8). It exits with 1 when a
+case fails or the figure misses its target.
+
+7. Top-Level Cases
+==================
+
+7.1 Generator
+-------------
+
+``python3 dv/ps/tests/gen_cases.py`` writes every sequencer case file from
+fixed seeds, and ``--check`` reports the files that differ from what it
+would write. Each generated file starts with a line that names the
+generator. A case loads its programs and configuration over APB, starts a
+run, polls STATUS until RUNNING is clear and reads back STATUS, IRQ_FLAGS,
+the error record, the counts, PIN_FAIL and the first capture entries, then
+clears IRQ_FLAGS. Commands that must meet a run at a given cycle are placed
+from an upper bound of the APB time, so they start exactly there.
+
+In gate mode ``and`` the TG models start together, so where one instance
+runs alone or apart from the other a case either uses gate mode ``loop``,
+in which each instance is its own chip, or arms and starts the TG models
+from its own ``tg_arm`` and ``tg_start`` lines. TG latencies stay below 32
+clocks at P = T, the model's in-flight limit.
+
+7.2 Case List
+-------------
+
+The cases of the sequencer are listed in the following table. The random
+programs have legal nesting, forward jumps over lines that must not run, and
+calls and jumps to every word position.
+
+.. list-table:: Sequencer cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``ps_smoke``, ``ps_sync_match``
+     - a first local run, and a two-instance match in sync mode
+   * - ``ps_op_positions``
+     - every operation at every word position, jumps from each position to
+       every position
+   * - ``ps_one_line_bodies``
+     - loop, subroutine and match bodies of one line, a one-line loop body
+       across a word boundary
+   * - ``ps_nested_loops``
+     - four nested loops ending on consecutive lines, in one word and across
+       a word boundary
+   * - ``ps_call_return``
+     - calls four deep with RETURN on the line after CALL, CALL of the next
+       line ending in a RETURN error
+   * - ``ps_endloop_endmatch``
+     - ENDLOOP on the line before ENDMATCH, MATCH at every position
+   * - ``ps_repeat_trig``
+     - repeats and TRIG on every control line, bit 30 stored and never sent
+   * - ``ps_perr_cause0`` to ``ps_perr_cause7``
+     - each pattern error cause at every word position, in local and sync
+       mode
+   * - ``ps_review_1``, ``ps_review_2``, ``ps_review_4`` to ``ps_review_7``
+     - the findings of the pattern sequencer review (Tynset-TMU Design
+       Review, section 8)
+   * - ``ps_match_found``, ``ps_match_timeout``
+     - a match in the first, a middle and the last iteration, 65,536
+       iterations, timeouts with and without STOP_ON_FAIL, a stop before the
+       first iteration end
+   * - ``ps_sync_latency``, ``ps_sync_ready``
+     - sync mode with results in different cycles, aligned vector for vector,
+       and with random ready and latency spread
+   * - ``ps_sync_stop``, ``ps_sync_stop_wait``
+     - the chip stop in a repeat of both instances, and in a match wait
+   * - ``ps_stop_local``
+     - stops in a repeat, on the END vector, after a timeout, with a stalled
+       port, and ahead of a line with a pattern error
+   * - ``ps_abort``
+     - ABORT in mid-run, while idle, with START, and in a match wait in sync
+       mode
+   * - ``ps_tg_error_restart``, ``ps_review_5``
+     - TG error results with vectors in flight, at P = T and 1.5 T, then a
+       restart
+   * - ``ps_capture_overflow``
+     - 300 fails, all 256 entries read, older entries kept above
+       CAPTURE_COUNT
+   * - ``ps_idle_results``
+     - TG results and an error result while idle
+   * - ``ps_reset_midrun``
+     - resets in mid-run, in a match wait and while idle, the first access
+       after each, a run from the kept pattern memory
+   * - ``ps_apb_access``
+     - every PSLVERR case, byte strobes, writes to counts while they change,
+       count reads while running, IRQ_FLAGS and ``irq_o``
+   * - ``ps_irq_race``
+     - a DONE clear swept across the cycle DONE is set, and ABORT swept
+       across the END result
+   * - ``ps_start_results``
+     - START across the results of an aborted run, the three result sequence
+       causes
+   * - ``ps_random_1`` to ``ps_random_4``
+     - random programs with random ready at P = 1.5 T to 3 T and random fails
+   * - ``ps_target_rate_1`` to ``ps_target_rate_4``, ``ps_target_latency``,
+       ``ps_target_fail``
+     - the targets of section 8
+
+Finding 3 of the review, the trigger placed from t0, is a change to the
+timing generator and is covered by its ``tg_trig_*`` cases. The vector number
+wrap of finding 7 needs 2^40 vectors and is not reached. ``ps_review_7``
+instead reads VECTOR_COUNT and RESULT_COUNT in the middle of a run of two
+nested 65,536-iteration loops, past 2^16 vectors and two wraps of SEQ, and
+then runs a loop of 65,536 iterations to its end.
+
+A full tracker, and a decision and a stop in one cycle, cannot be reached
+behind the TG model and the chip gates, and have no case.
+
+8. Targets
+==========
+
+The targets are make targets in ``dv/ps/ps.mk``. Each runs its cases, prints
+its figure from their logs and fails when a case fails or the figure misses.
+They are listed in the following table with the figures of the last run.
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Figure
+     - Required
+     - Measured
+   * - ``target-ps-rate``
+     - ``ps_target_rate_1`` to ``ps_target_rate_4``, random programs into an
+       always-ready port at P = T
+     - cycles from the first vector to END with the port ready and no
+       vector
+     - 0
+     - 0 over 35,754 cycles and 35,722 vectors
+   * - ``target-ps-latency``
+     - ``ps_target_latency``, ``ps_review_1``, ``ps_match_found``,
+       ``ps_sync_latency``
+     - clocks from a decision to the chosen line's first vector, where the
+       output register is free in d + 3
+     - at most 4
+     - 4 over 241 decisions
+   * - ``target-ps-fail``
+     - ``ps_target_fail``, 69,651 vectors compared on every pin and failing
+     - results per clock, FAIL_COUNT, capture entries bit-exact
+     - one per clock, every fail counted, 256 entries
+     - 69,651 results in consecutive cycles, FAIL_COUNT 69,651, all 512
+       capture halves bit-exact
+
+9. Results and Known Issues
+===========================
+
+``make test-ps PS_JOBS=3`` runs the 47 sequencer cases and the 6 cases of
+the TG model in about one minute. The cases that fail for a design fault stay
+in the suite and are listed in ``dv/ps/known_issues.txt``. They are listed in
+the following table.
+
+.. list-table:: Design faults found
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``ps_start_results``
+     - START in cycle a while an aborted run's results still arrive, one of
+       them in a + 1
+     - sequence error of cause 0, ERR_VECTOR 0, RESULT_COUNT 1
+     - ERR_VECTOR holds the number of results of the run before and
+       RESULT_COUNT reads 0
+   * - ``ps_match_timeout``
+     - STOP_ON_FAIL, a failing vector before a match, stop taken while the
+       first iteration end is in flight, its result arriving after the stop
+     - STATUS.MATCH_WAIT clear once the run has ended (STATUS 0x1C)
+     - MATCH_WAIT stays set after RUNNING falls (STATUS 0x1E)
+
+Not run: the wrap of the 40-bit vector number, the saturation of FAIL_COUNT,
+and coverage, formal and mutant runs of the sequencer.
