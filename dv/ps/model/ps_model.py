@@ -176,7 +176,6 @@ class Executor:
         self.matches = 0
         self.waiting = False
         self.decision = None
-        self.lines_sent = 0
         self._gen = self._vectors(start & LINE_MASK)
 
     def next(self):
@@ -226,7 +225,6 @@ class Executor:
                 yield Item(pad_word(self.pad_set, True), pc, pad=True, last=True,
                            error=(cause, pc))
                 return
-            self.lines_sent += 1
             word = line & WORD_MASK & ~END_BIT
             body = self.matches > 0
             for index in range(repeats + 1):
@@ -309,10 +307,6 @@ class Field:
         series = self.late if late else self.early
         return series[bisect.bisect_right(series, (cycle, NEVER)) - 1][2]
 
-    def certain(self, cycle):
-        early = self.at(cycle)
-        return early if early == self.at(cycle, late=True) else None
-
 
 class Count:
     """Events of a count since the last clear, each visible between its
@@ -376,7 +370,6 @@ class Run:
         self.pulses = []            # (cycle, code, cause, line, vector, line_known)
         self.full_cycles = []
         self.latencies = []
-        self.stop_latencies = []
         self.take_cycles = []
 
     def running_last(self):
@@ -923,7 +916,6 @@ class InstanceModel:
                     not self.tracker_crowded(run, stop, start):
                 self.differ(cycle, f"END pad after the stop in cycle {stop} valid from cycle "
                                    f"{start}, expected {load + 1}")
-            run.stop_latencies.append(start - stop)
             run.stop_effective = True
             run.mode = "done"
             visible = start + FLAG_DELAY
