@@ -37,6 +37,7 @@ module tmu_ps_emit
   output logic                   wrap_o,
   output logic                   end_sent_o,
   output logic                   stopped_o,
+  output logic                   stopped_set_o,
   output ps_error_t              pattern_err_o
 );
 
@@ -156,6 +157,7 @@ module tmu_ps_emit
       wait_q         <= 1'b0;
       stop_pending_q <= 1'b0;
       repeat_q       <= '0;
+      last_addr_q    <= '0;
     end else begin
       if (load_stop || load_error || (load_line && line_is_end && last_repeat)) begin
         done_q <= 1'b1;
@@ -239,6 +241,7 @@ module tmu_ps_emit
   assign wrap_o         = wrap_q;
   assign end_sent_o     = end_sent_q;
   assign stopped_o      = stopped_q;
+  assign stopped_set_o  = load_stop;
   assign pattern_err_o  = pattern_err_q;
 
   // ==========================================================================
