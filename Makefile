@@ -18,7 +18,7 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test unit top formal mutants mutants-tg clean
+.PHONY: all ci lint elab test unit top formal mutants mutants-tg mutants-ps clean
 all: lint elab test
 
 # Everything CI runs on a landing
@@ -41,6 +41,8 @@ TOP_TESTS  :=
 -include dv/tg/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
 -include dv/ps/ps.mk
+-include dv/ps/coverage/coverage.mk
+-include dv/ps/mutants/mutants.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
@@ -72,6 +74,10 @@ mutants:
 mutants-tg:
 	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/tg/mutants --list $(TG_F) \
 	    --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30 --baseline
+
+mutants-ps:
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/ps/mutants --list $(PS_F) \
+	    --top tmu_ps_top --work $(BUILD)/mutants_ps --eqy-jobs 2 --eqy-sat 30 --baseline
 
 clean:
 	rm -rf $(BUILD)

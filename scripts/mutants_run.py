@@ -114,7 +114,9 @@ def run_one(row, timeout):
 
     # Case runs list each failed case with its reason. Only a failed check
     # kills. A failed build, a time-out or a missing file does not.
-    reasons = re.findall(r"^FAIL  \S+: (.*)$", log, re.MULTILINE)
+    # A runner that checks with several programs names the one that failed
+    reasons = [re.sub(r"^[\w.]+\.py: ", "", reason)
+               for reason in re.findall(r"^FAIL  \S+: (.*)$", log, re.MULTILINE)]
     if reasons:
         if any(reason.startswith(CASE_KILLS) for reason in reasons):
             return ident, "KILLED", ""
