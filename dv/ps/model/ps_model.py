@@ -361,13 +361,14 @@ class Run:
         self.stop_t = None
         self.stop_effective = None
         self.stop_waiting = False
+        self.last_line = 0
         self.end_waiting = False
         self.end_taken = None
         self.end_kind = None
         self.r = None               # normal end, END result cycle
         self.e = None               # end at once
         self.reset_at = None
-        self.pulses = []            # (cycle, code, cause, line, vector, line_known)
+        self.pulses = []            # (cycle, code, cause, line, vector)
         self.full_cycles = []
         self.latencies = []
         self.take_cycles = []
@@ -843,6 +844,8 @@ class InstanceModel:
         self.fields["end_cause"].assign(visible, END_NONE)
         for count in self.counts:
             count.clear(visible)
+        for latch in self.hi_latch.values():
+            latch.assign(visible, 0)
         self.overflow_from = None
 
     def end_at_once(self, run, cycle, kind):
@@ -867,8 +870,8 @@ class InstanceModel:
         if run.tracker:
             self.differ(cycle, "END result with vectors still in flight")
 
-    def report(self, run, pulse, code, cause, line, vector, line_known=True):
-        run.pulses.append((pulse, code, cause, line, vector, line_known))
+    def report(self, run, pulse, code, cause, line, vector):
+        run.pulses.append((pulse, code, cause, line, vector))
         visible = pulse + FLAG_DELAY
         self.flag_events.append((visible, visible, "set", IRQ_OF_CODE[code]))
 
@@ -905,6 +908,8 @@ class InstanceModel:
         if item.error is not None:
             cause, line = item.error
             self.report(run, start, ERR_PATTERN, cause, line, run.vnum)
+        elif not item.pad:
+            run.last_line = item.line
         run.tracker.append((cycle, run.vnum, item))
         run.vnum += 1
 
@@ -918,17 +923,16 @@ class InstanceModel:
                                    f"{start}, expected {load + 1}")
             run.stop_effective = True
             run.mode = "done"
-            visible = start + FLAG_DELAY
-            self.fields["stopped"].assign(stop + 1, 1, visible + 1)
-            self.flag_events.append((stop + 1, visible + 1, "set", IRQ_STOP))
-            return Item(pad_word(run.pad_set, True), None, pad=True, last=True)
+            self.fields["stopped"].assign(start, 1)
+            self.flag_events.append((start, start, "set", IRQ_STOP))
+            return Item(pad_word(run.pad_set, True), run.last_line, pad=True, last=True)
         if run.mode == "wait":
-            return Item(pad_word(run.pad_set, False), None, pad=True)
+            return Item(pad_word(run.pad_set, False), run.last_line, pad=True)
         if run.mode == "decided":
             decided = run.decision
             load = self.first_free(decided + DECISION_TO_VECTOR - 1)
             if load is None or start <= load:
-                return Item(pad_word(run.pad_set, False), None, pad=True)
+                return Item(pad_word(run.pad_set, False), run.last_line, pad=True)
             if start != load + 1 and not self.tracker_crowded(run, decided, start):
                 self.differ(cycle, f"first vector after the decision in cycle {decided} valid "
                                    f"from cycle {start}, expected {load + 1}")
@@ -962,8 +966,7 @@ class InstanceModel:
             code = None
         if code is not None:
             line = entry[2].line if entry is not None else 0
-            known = entry is None or not entry[2].pad
-            self.report(run, cycle + 1, code, cause, line or 0, run.results - 1, known)
+            self.report(run, cycle + 1, code, cause, line, run.results - 1)
             self.end_at_once(run, cycle, "error")
             return
 
@@ -984,16 +987,12 @@ class InstanceModel:
     def form_verdict(self, run, cycle, item, vector):
         mask = run.iter_mask
         run.iter_mask = 0
+        if run.stop_t is not None and run.stop_t < cycle:
+            return
         run.waiting = {"r": cycle, "pass": mask == 0, "mask": mask, "line": item.line,
                        "vector": vector}
         run.verdicts.append([cycle, mask == 0, None])
-
-        # After a stop no decision is taken, and MATCH_WAIT is left open
-        # until the run ends
-        if run.stop_t is not None and run.stop_t < cycle:
-            self.fields["match_wait"].assign(cycle + 1, 1, NEVER)
-        else:
-            self.fields["match_wait"].assign(cycle + 1, 1)
+        self.fields["match_wait"].assign(cycle + 1, 1)
 
     def count_fail(self, run, cycle, vector, line, mask, kind):
         self.fail_count.add(cycle)
@@ -1006,12 +1005,10 @@ class InstanceModel:
             self.capture[entries] = (vector & VNUM_MASK) | (line << 40) | (mask << 52) | \
                 (kind << 60)
         else:
-            # Detected in the cycle the fail is counted, shown two cycles
-            # later like every other error
-            visible = cycle + 3
+            visible = cycle + 2
             if self.overflow_from is None:
                 self.overflow_from = visible
-                self.fields["overflow"].assign(visible - 1, 1, visible)
+                self.fields["overflow"].assign(visible, 1)
             self.flag_events.append((visible, visible, "set", IRQ_OVERFLOW))
         if run.stop_on_fail and run.request_from is None:
             run.request_from = cycle + 1
@@ -1083,7 +1080,11 @@ class InstanceModel:
                 sending_to = min(sending_to, run.e)
             if run.reset_at is not None:
                 sending_to = min(sending_to, run.reset_at - 1)
-            fill(valid, run.a + START_TO_VECTOR, sending_to, 1)
+            # A stop in a + 1 sends its END pad from t + 2, ahead of a + 4
+            first = run.a + START_TO_VECTOR
+            if run.stop_t is not None and run.stop_effective:
+                first = min(first, run.stop_t + 2)
+            fill(valid, first, sending_to, 1)
             if run.e is not None:
                 fill(valid, run.e + 1, run.e + 1, None)
             for cycle in run.full_cycles:
@@ -1178,22 +1179,20 @@ class InstanceModel:
     # Register reads
     # ------------------------------------------------------------------------
     def error_record(self, cycle):
-        """ERR_INFO, ERR_VECTOR and the mask of checked ERR_INFO bits."""
+        """ERR_INFO and ERR_VECTOR."""
         run = None
         for start, owner in self.epochs:
             if start <= cycle:
                 run = owner
         if run is None:
-            return 0, 0, WORD_MASK
+            return 0, 0
         pulses = [pulse for pulse in run.pulses if pulse[0] + FLAG_DELAY <= cycle]
         if not pulses:
-            return 0, 0, WORD_MASK
+            return 0, 0
         first = min(pulse[0] for pulse in pulses)
         pulse = min((pulse for pulse in pulses if pulse[0] == first), key=lambda item: item[1])
-        _, code, cause, line, vector, known = pulse
-        info = code | cause << 4 | (line & LINE_MASK) << 16
-        mask = WORD_MASK if known else WORD_MASK & ~(LINE_MASK << 16)
-        return info, vector, mask
+        _, code, cause, line, vector = pulse
+        return code | cause << 4 | (line & LINE_MASK) << 16, vector
 
     def status(self, cycle):
         value = 0
@@ -1224,9 +1223,9 @@ class InstanceModel:
             early, late = self.flags_early[cycle], self.flags_late[cycle]
             return early, full & ~(early ^ late)
         if addr in (ERR_INFO, ERR_VECTOR_LO, ERR_VECTOR_HI):
-            info, vector, mask = self.error_record(cycle)
+            info, vector = self.error_record(cycle)
             if addr == ERR_INFO:
-                return info, mask
+                return info, full
             return (vector & WORD_MASK, full) if addr == ERR_VECTOR_LO else (vector >> 32, full)
         counts = {VECTOR_COUNT_LO: self.vector_count, RESULT_COUNT_LO: self.result_count,
                   FAIL_COUNT: self.fail_count, CAPTURE_COUNT: self.capture_count}
