@@ -965,8 +965,8 @@ def case_review_5():
     return case
 
 
-def case_capture_overflow():
-    case = Case("ps_capture_overflow", [
+def case_capture_entries():
+    case = Case("ps_capture_entries", [
         "300 failing vectors fill the capture memory and overflow it, every entry",
         "is read back, then a run of 10 fails leaves the older entries above",
         "CAPTURE_COUNT in place."])
@@ -1459,7 +1459,7 @@ CASES = [
     case_review_4, case_match_found, case_match_timeout, case_review_1,
     case_sync_latency, case_sync_ready, case_review_2, case_sync_stop, case_sync_stop_wait,
     case_stop_local,
-    case_abort, case_tg_error_restart, case_review_5, case_capture_overflow,
+    case_abort, case_tg_error_restart, case_review_5, case_capture_entries,
     case_idle_results, case_reset_midrun, case_apb_access, case_irq_race,
     case_start_results, case_review_6, case_review_7,
     lambda: case_random(1, 100, 2 * T, 20),
