@@ -497,8 +497,9 @@ The model compares the items in the following table.
      - valid in the cycle after the first cycle at or after t + 1 in which
        the register is free, and the first vector valid from t + 2 on
    * - ``vec_valid_o``
-     - low in a + 1 to a + 3 and high from a + 4 until the vector with END is
-       taken, low while idle and from e + 2, not checked in e + 1
+     - low in a + 1 to a + 3 and high from a + 4 (from a + 3 after a stop in
+       a + 1) until the vector with END is taken, low while idle and from
+       e + 2, not checked in e + 1
    * - ``verdict_ready_o``, ``verdict_pass_o``
      - high and neutral while idle, in reset, in local mode and from t + 1.
        In sync mode low while running, and high with the iteration's pass bit
@@ -539,35 +540,28 @@ not checked.
      - Reading
    * - VECTOR_COUNT and RESULT_COUNT
      - a vector taken or a result taken in cycle c shows from c + 1 or c + 2
-   * - FAIL_COUNT, PIN_FAIL and CAPTURE_COUNT
-     - from f + 2 for a failing result in f and from d + 2 for a timeout
-       decided in d, as section 7.1 gives them (counted in f + 1, seen from
-       the cycle after)
    * - error record and IRQ_FLAGS bits of errors
      - from two cycles after the cycle of detection. A result error of cycle
        e and DONE show from e + 2 and r + 2 as specified, a timeout from
-       d + 2, a pattern error two cycles after its END pad is loaded, and an
-       overflow from f + 3 because it is detected when the fail is counted
-   * - STATUS.OVERFLOW
-     - from f + 2 or f + 3
+       d + 2 and a pattern error two cycles after its END pad is loaded
+   * - STATUS.OVERFLOW and IRQ_FLAGS.OVERFLOW
+     - from f + 2, with the counts
    * - STATUS.END_SENT
      - one or two cycles after the vector with END is taken
-   * - STATUS.STOPPED and IRQ_FLAGS.STOP
-     - any cycle from t + 1 until two cycles after the END pad is valid
    * - STATUS.MATCH_WAIT
-     - set from r + 1 and clear from d + 1. Between a stop and the end of its
-       run it is not checked, and it is clear once RUNNING is clear
+     - set from r + 1 and clear from d + 1. A verdict that waits when a stop
+       is taken is not checked until its run ends, and MATCH_WAIT is clear
+       once RUNNING is clear
    * - decisions and stops after an end at once
      - taken through cycle e and never from e + 1, like results
    * - ``stop_req_o`` after a stop
      - low from t + 1, so section 6.4's "until the run ends" applies when no
        stop is taken
-   * - results after the END result
-     - ignored, because the run has ended
+   * - END pad of a stop in a + 1
+     - valid in t + 2 = a + 3 by the stop rule, ahead of the a + 4 of the
+       first vector of a run
    * - CTRL commands
      - only bits of byte lane 0 with ``pstrb_i[0]`` set act or cause PSLVERR
-   * - LINE of a result error
-     - not checked when the oldest entry is a pad
    * - read data with PSLVERR
      - not checked
    * - wait states of unmapped and misaligned addresses
@@ -600,10 +594,12 @@ case fails or the figure misses its target.
 7.1 Generator
 -------------
 
-``python3 dv/ps/tests/gen_cases.py`` writes every sequencer case file from
-fixed seeds, and ``--check`` reports the files that differ from what it
-would write. Each generated file starts with a line that names the
-generator. A case loads its programs and configuration over APB, starts a
+``python3 dv/ps/tests/gen_cases.py`` writes the generated sequencer case
+files from fixed seeds, and ``--check`` reports the files that differ from
+what it would write. Each generated file starts with a line that names the
+generator. ``ps_smoke``, ``ps_sync_match``, ``ps_capture_overflow``,
+``ps_start_result``, ``ps_stop_after_start`` and ``ps_stop_match_wait`` are
+written by hand. A case loads its programs and configuration over APB, starts a
 run, polls STATUS until RUNNING is clear and reads back STATUS, IRQ_FLAGS,
 the error record, the counts, PIN_FAIL and the first capture entries, then
 clears IRQ_FLAGS. Commands that must meet a run at a given cycle are placed
@@ -658,8 +654,11 @@ calls and jumps to every word position.
    * - ``ps_sync_latency``, ``ps_sync_ready``
      - sync mode with results in different cycles, aligned vector for vector,
        and with random ready and latency spread
-   * - ``ps_sync_stop``, ``ps_sync_stop_wait``
-     - the chip stop in a repeat of both instances, and in a match wait
+   * - ``ps_sync_stop``, ``ps_sync_stop_wait``, ``ps_stop_after_start``
+     - the chip stop in a repeat of both instances, in a match wait, and in
+       the cycle after START
+   * - ``ps_stop_match_wait``
+     - an iteration end result after a stop, which forms no verdict
    * - ``ps_stop_local``
      - stops in a repeat, on the END vector, after a timeout, with a stalled
        port, and ahead of a line with a pattern error
@@ -669,9 +668,9 @@ calls and jumps to every word position.
    * - ``ps_tg_error_restart``, ``ps_review_5``
      - TG error results with vectors in flight, at P = T and 1.5 T, then a
        restart
-   * - ``ps_capture_overflow``
+   * - ``ps_capture_entries``, ``ps_capture_overflow``
      - 300 fails, all 256 entries read, older entries kept above
-       CAPTURE_COUNT
+       CAPTURE_COUNT, the overflow flags and ``irq_o``
    * - ``ps_idle_results``
      - TG results and an error result while idle
    * - ``ps_reset_midrun``
@@ -683,9 +682,9 @@ calls and jumps to every word position.
    * - ``ps_irq_race``
      - a DONE clear swept across the cycle DONE is set, and ABORT swept
        across the END result
-   * - ``ps_start_results``
+   * - ``ps_start_results``, ``ps_start_result``
      - START across the results of an aborted run, the three result sequence
-       causes
+       causes, a result in a + 1
    * - ``ps_random_1`` to ``ps_random_4``
      - random programs with random ready at P = 1.5 T to 3 T and random fails
    * - ``ps_target_rate_1`` to ``ps_target_rate_4``, ``ps_target_latency``,
@@ -741,10 +740,11 @@ They are listed in the following table with the figures of the last run.
 9. Results and Known Issues
 ===========================
 
-``make test-ps PS_JOBS=3`` runs the 47 sequencer cases and the 6 cases of
-the TG model in about one minute. The cases that fail for a design fault stay
-in the suite and are listed in ``dv/ps/known_issues.txt``. They are listed in
-the following table.
+``make test-ps PS_JOBS=3`` runs the 51 sequencer cases and the 6 cases of
+the TG model in about two minutes, and every case passes with random initial
+state seeds 1 and 7. A case that fails for a design fault stays in the suite
+and is listed in ``dv/ps/known_issues.txt``, which is empty. The cases found
+the design faults in the following table, both since fixed.
 
 .. list-table:: Design faults found
    :header-rows: 1
@@ -752,7 +752,7 @@ the following table.
    * - Case
      - Stimulus
      - Expected
-     - Seen
+     - Seen before the fix
    * - ``ps_start_results``
      - START in cycle a while an aborted run's results still arrive, one of
        them in a + 1
