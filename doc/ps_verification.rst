@@ -741,7 +741,7 @@ They are listed in the following table with the figures of the last run.
 ===========================
 
 ``make test-ps PS_JOBS=3`` runs the 51 sequencer cases and the 6 cases of
-the TG model in about two minutes, and every case passes with random initial
+the TG model in about one minute, and every case passes with random initial
 state seeds 1 and 7. A case that fails for a design fault stays in the suite
 and is listed in ``dv/ps/known_issues.txt``, which is empty. The cases found
 the design faults in the following table, both since fixed.
