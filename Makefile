@@ -41,6 +41,7 @@ TOP_TESTS  :=
 -include dv/tg/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
 -include dv/ps/ps.mk
+-include dv/ps/system/system.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
