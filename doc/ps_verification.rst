@@ -434,3 +434,137 @@ table.
    * - ``tgmodel_auto``
      - two auto-started models starting together, status pins, a model
        reset in mid-run
+
+5. System Test
+==============
+
+5.1 Testbench
+-------------
+
+The system test runs one ``tmu_ps_top`` in front of one ``tmu_tg_top``,
+connected as on the chip. The vector stream and the result stream join the
+two blocks directly, and the timing generator is started by ``start_i``.
+The sequencer runs in local mode, with its decision and stop inputs looped
+back from its own verdict and stop outputs. Behind the timing generator sit
+the timing macro, fixture and device model of its own testbench
+(``tb_tg_macro``), so every result comes from compares of placed edges
+against the device's programmed waveform. Each block has the APB4 master,
+reset driver and monitor of its own testbench. The cycle timing is that of
+section 2.2. The files are listed in the following table.
+
+.. list-table:: System test files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dv/ps/system/tb_ps_tg_top.sv``
+     - clock, both blocks, case reader, cycle loop, watchdog
+   * - ``dv/ps/system/tb_ps_tg.f``
+     - testbench file list, taken from ``dv/tg/tb`` and ``dv/ps/tb``
+   * - ``dv/ps/system/run_system.py``
+     - builds, runs and checks the cases
+   * - ``dv/ps/system/check_system.py``
+     - checker of both logs against both reference models
+   * - ``dv/ps/system/system.mk``
+     - the ``test-ps-tg`` make target
+   * - ``dv/ps/system/tests/cases``
+     - the system cases
+
+``make test-ps-tg`` builds one simulator from ``rtl/tg.f`` and ``rtl/ps.f``,
+with each shared cell once, into ``build/ps_tg/sim`` and runs every case, or
+the names in ``PS_TG_CASES``, with ``PS_TG_JOBS`` simulations in parallel (2
+by default). It is not part of ``make test`` yet. A case passes under the
+rules of section 2.6, applied to both logs and to ``check_system.py``.
+Failures listed in ``dv/ps/known_issues.txt`` are reported as XFAIL.
+
+5.2 Case and Log Files
+----------------------
+
+A system case holds the sequencer lines ``cycles``, ``seed``, ``reset``,
+``apb`` and ``poll`` of section 3.2, and lines of the timing generator's case
+file (Tynset-TMU Timing Generator Verification Plan, section 4.2) behind the
+word ``tg``: ``skew``, ``device``, ``jitter``, ``reset``, ``apb``, ``start``,
+``drop`` and ``spurious``. Lines of the TG model, the device model and the
+stub of section 3.2 are refused. Lines that begin with ``#expect`` hold
+values worked out by hand from the program, the device waveform and the two
+specifications. They are listed in the following table.
+
+.. list-table:: Expectation lines
+   :header-rows: 1
+
+   * - Line
+     - Check
+   * - ``#expect pad WORD``
+     - the pad word, skipped by ``after``
+   * - ``#expect taken WORD N``
+     - WORD is taken N times, for example the ENDMATCH vector once per
+       iteration
+   * - ``#expect after WORD W...``
+     - after the last WORD taken, and any pads, exactly the vectors W are
+       taken
+   * - ``#expect trigs N``
+     - ``trig_o`` is high in N cycles
+   * - ``#expect read ADDR VALUE``
+     - the last sequencer read of ADDR without PSLVERR returns VALUE
+   * - ``#expect tgread ADDR VALUE``
+     - the same for the timing generator
+   * - ``#expect capture E VECTOR LINE FAIL KIND``
+     - the last reads of CAPTURE[E] hold these fields, VECTOR ``-`` when the
+       model alone gives it
+
+The testbench writes two logs. ``NAME.ps.log`` has the format of section 3.3
+and ``NAME.tg.log`` that of the timing generator's log, with a ``take`` line
+for every vector that the timing generator takes from the sequencer.
+
+5.3 Checks
+----------
+
+``check_system.py`` makes the following checks, and every difference fails
+the case:
+
+- The timing generator's reference model in ``dv/tg/model`` is given a vector
+  source made of the vectors that the sequencer sent. Each vector is offered
+  from the first cycle after the take before it in which ``vec_valid_o`` is
+  high, because the sequencer holds a vector until it is taken. Its takes,
+  events, edge times, results, fixture route, interrupt and register reads
+  are compared with the TG log as the timing generator's checker does.
+- Expected trigger pulses are the cycles floor(t0) of every issued vector
+  with TRIG, with t0 from the model's issue record. ``trig_o`` must be high in
+  exactly these cycles.
+- The pattern sequencer's reference model in ``dv/ps/model`` is given the
+  sequencer log. It checks every vector sent, the verdicts and decisions, the
+  port levels, the counts, the capture entries and every register read.
+- The ``#expect`` lines are checked against the logs.
+
+The derived TG case is written to ``build/ps_tg/cases/NAME.tg.case``.
+
+5.4 Cases
+---------
+
+Both cases run one program on timing set 1 (P = T) and set 2 (P = 1.5 T)
+with the same device: pin 1 reads high, pin 2 low and pin 0 is the status
+pin. A failing vector outside a match body is made by comparing pin 1 low or
+pin 2 high. The three 1.5 T vectors before the match leave every later t0
+half way between two clock edges, so the trigger pulses test the rounding
+down of t0. The cases are listed in the following table.
+
+.. list-table:: System cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``ps_tg_match``
+     - a match loop of at most 10 iterations on status pin 0, which reads
+       high from the fourth iteration on. The loop closes after 4 iterations,
+       and the vectors after it follow. Six failing vectors outside the body
+       are counted and captured, the three failing iterations are not, and
+       the timing generator counts all nine. Nine trigger pulses
+   * - ``ps_tg_timeout``
+     - the same program with at most 3 iterations and a status pin that
+       never reads high. The match timeout is captured with kind 1, sets
+       ERR_INFO and IRQ_FLAGS.MATCH_TIMEOUT, and adds nothing to PIN_FAIL.
+       Eight trigger pulses
+
+The device change of ``ps_tg_match`` is placed half way between the strobes
+of iterations 3 and 4, 19 cycles from each. The case file gives the
+arithmetic.
