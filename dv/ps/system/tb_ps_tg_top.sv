@@ -225,6 +225,7 @@ module tb_ps_tg_top;
     .res_data_i (tg_res_data),
     .res_last_i (res_last),
     .fixture_i  (fixture),
+    .trig_i     (trig),
     .irq_i      (tg_irq)
   );
 
