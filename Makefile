@@ -39,6 +39,7 @@ TOP_TESTS  :=
 -include dv/ps/unit/*/unit.mk
 -include dv/tg/coverage/coverage.mk
 -include dv/tg/formal/formal.mk
+-include dv/ps/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
 -include dv/ps/ps.mk
 
