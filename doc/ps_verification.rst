@@ -434,3 +434,167 @@ table.
    * - ``tgmodel_auto``
      - two auto-started models starting together, status pins, a model
        reset in mid-run
+
+5. Proofs
+=========
+
+5.1 Method
+----------
+
+``make formal`` runs two SymbiYosys proofs of pattern sequencer units next to
+those of the other blocks. Each harness in ``dv/ps/formal`` holds one unit,
+constrains its inputs to what the rest of the block presents, and checks its
+outputs against reference bookkeeping of its own. The tracker proof follows
+one watched entry, which the solver may pick anywhere in a trace, so what is
+proved for it holds for every entry.
+
+Yosys takes only clocked assertions of one expression, so every property is
+written a second time as concurrent SVA. The ``test-ps-*-formal`` targets
+drive the same harness with random stimulus in Verilator, with these SVA, the
+environment constraints as assertions and the unit's own assertions all
+enabled. Each simulation counts the corner cases it must reach and fails if
+one is missing.
+
+Both proofs are unbounded, by k-induction. Lemmas that tie the unit's state
+to the reference bookkeeping make the properties inductive. Every lemma is
+asserted too, so a wrong lemma fails the proof rather than weakening it. The
+cover task of each target shows that the constrained environment reaches the
+cases that matter.
+
+5.2 Properties
+--------------
+
+The proofs are listed in the following table.
+
+.. list-table:: Pattern sequencer proofs
+   :header-rows: 1
+
+   * - Target
+     - Unit and size
+     - Properties
+   * - ``formal-ps-track``
+     - ``tmu_ps_track`` at its shipped size, 64 entries and 40-bit counts
+     - Every result taken removes exactly one entry, and the watched entry is
+       the head exactly when the result with its vector number is taken, so
+       results and entries pair one to one and in order. RESULT_COUNT counts
+       every result taken. Behind results in order no result sequence error
+       is reported, only the timing generator error, and ``run_done`` follows
+       exactly the END result. The tracker never holds more than 64 entries
+       and never takes an entry while it holds 64. ``track_full`` is high
+       exactly while 63 or more vectors are in flight, so behind the 52 of
+       section 6.2 of the specification it never rises.
+   * - ``formal-ps-track``
+     - the same harness
+     - A decision pulse comes only in the cycle after a cycle in which a
+       verdict waited, and a verdict waits only from the cycle after an
+       iteration end result of the run taken before any stop. The pulse ends
+       the wait, so each iteration end gets at most one decision. START and
+       every run end clear the wait, so no decision follows START until a new
+       iteration end. A waiting verdict is decided in the first cycle with
+       ``decision_valid_i`` in sync mode, or at once in local mode, unless a
+       stop is taken in that cycle. MATCH_WAIT and ``verdict_ready_o`` follow
+       the waiting verdict exactly and are neutral while idle, in local mode
+       and after a stop. In sync mode the decision's pass bit is
+       ``decision_pass_i``.
+   * - ``formal-ps-fetch``
+     - ``tmu_ps_fetch``, 8-line queue, pattern memory replaced by a free word
+       (section 5.4)
+     - The flow of a run starts in the cycle after a line is first at the
+       head, after START or after a decision, and ends when the line that
+       halts the fetch (END, ENDMATCH or a pattern error) leaves the head, or
+       on a stop, flush, START or run end. The head is valid in every cycle
+       of the flow. A line is at the head two cycles after the start pulse or
+       a decision pulse unless a stop, flush or run end comes between. In the
+       flow, every cycle with at least 4 free places and no halting line in
+       the queue pushes at least one line, and so does every cycle with a
+       read in flight and 4 free places. No push exceeds the free places.
+
+With the emitter taking one line per clock, a valid head in every cycle of the
+flow is the vector rate of section 5.5 of the specification seen from the
+fetch side.
+
+5.3 Environment
+---------------
+
+The constraints of each harness are listed in the following table. Inputs
+not named are free in every cycle.
+
+.. list-table:: Proof environments
+   :header-rows: 1
+
+   * - Target
+     - Constraints
+   * - ``formal-ps-track``
+     - reset in the first cycle. Run control follows the register file: START
+       only while idle, CONFIG written only while idle, flush in the cycle
+       after an ABORT access or a failing check, and a normal end in the cycle
+       after ``run_done``. Vectors pass through a model of the emitter's output
+       register, loaded only while the tracker is not full and not after the
+       END vector, and pushed when the port takes them. A pad carries no body
+       or iteration mark, an iteration end is a body vector, and only an
+       iteration end carries the last-iteration mark. From the load of an
+       iteration end to its decision only pads are loaded, and an END pad only
+       after a stop. Results come one per vector in order, only for vectors
+       taken in earlier cycles and not after the END result or a failing one,
+       with SEQ equal to the vector number and the last flag on the END
+       vector. ERROR, fail masks, port ready, ABORT, decisions, the stop input,
+       the watch choice and later resets are free. No result delay is bounded,
+       so 64 vectors can be in flight.
+   * - ``formal-ps-fetch``
+     - reset in the first cycle. START only while idle, flush and normal end
+       in any running cycle but that of the start pulse, no pattern memory
+       access. The emitter pops only a valid head. A stop pulse comes in any
+       running cycle but that of the start pulse. A decision pulse comes only
+       after the ENDMATCH line of a match wait has left the queue, once per
+       wait and never with a stop. START_ADDR, the pass bit, pops and later
+       resets are free.
+
+5.4 Pattern Memory Abstraction
+------------------------------
+
+The fetch proof replaces the RAM wrapper by the stand-in
+``dv/ps/formal/tmu_ram_1p.sv``. Its read word is a free input in every cycle,
+so it covers every content of the 4,096-line memory and also a word that
+changes between two reads of one address. The delivery properties therefore
+hold for every program. The proof does not check which word is read. Read
+addresses, bank selection and the lines that enter the queue are checked by
+``test-ps-fetch`` against its next-line model. In simulation the stand-in
+returns four random lines on every read, most of them NEXT, with short loops
+and random targets.
+
+5.5 Results
+-----------
+
+The targets gave the results of the following table on a shared 8-core
+machine under heavy load. Both proofs are unbounded, so no depth limits their
+claims. The depth given is the induction length.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Proof
+     - Covers
+     - Simulation
+   * - ``formal-ps-track``
+     - smtbmc bitwuzla, k-induction depth 4
+     - pass, 98 s
+     - 6 of 6 by depth 14, 10 s
+     - ``test-ps-track-formal``, 400,000 cycles, pass
+   * - ``formal-ps-fetch``
+     - smtbmc bitwuzla, k-induction depth 3
+     - pass, 38 s
+     - 4 of 4 by depth 12, 22 s
+     - ``test-ps-fetch-formal``, 400,000 cycles, pass
+
+The covers of the tracker stop at depth 14, so a full tracker is reached only
+by the simulation, which holds 64 entries in flight in a run with ``SEED`` 1.
+The proofs found no fault in the RTL. To show that they are not vacuous, each
+was also run on copies of its unit with one deliberate fault: a waiting
+verdict kept while idle and ``track_full`` one entry late in the tracker, and
+a fetch that stops after a JUMP and a head flag one cycle late in the fetch
+unit. Every copy failed its proof, and the JUMP fault gave a trace from reset
+in which the head runs empty in the flow. The proofs check the units alone.
+The emitter, the register file and the wiring of the top are covered by the
+cases of section 2.
