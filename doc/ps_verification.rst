@@ -497,8 +497,9 @@ The model compares the items in the following table.
      - valid in the cycle after the first cycle at or after t + 1 in which
        the register is free, and the first vector valid from t + 2 on
    * - ``vec_valid_o``
-     - low in a + 1 to a + 3 and high from a + 4 until the vector with END is
-       taken, low while idle and from e + 2, not checked in e + 1
+     - low in a + 1 to a + 3 and high from a + 4 (from a + 3 after a stop in
+       a + 1) until the vector with END is taken, low while idle and from
+       e + 2, not checked in e + 1
    * - ``verdict_ready_o``, ``verdict_pass_o``
      - high and neutral while idle, in reset, in local mode and from t + 1.
        In sync mode low while running, and high with the iteration's pass bit
@@ -539,35 +540,28 @@ not checked.
      - Reading
    * - VECTOR_COUNT and RESULT_COUNT
      - a vector taken or a result taken in cycle c shows from c + 1 or c + 2
-   * - FAIL_COUNT, PIN_FAIL and CAPTURE_COUNT
-     - from f + 2 for a failing result in f and from d + 2 for a timeout
-       decided in d, as section 7.1 gives them (counted in f + 1, seen from
-       the cycle after)
    * - error record and IRQ_FLAGS bits of errors
      - from two cycles after the cycle of detection. A result error of cycle
        e and DONE show from e + 2 and r + 2 as specified, a timeout from
-       d + 2, a pattern error two cycles after its END pad is loaded, and an
-       overflow from f + 3 because it is detected when the fail is counted
-   * - STATUS.OVERFLOW
-     - from f + 2 or f + 3
+       d + 2 and a pattern error two cycles after its END pad is loaded
+   * - STATUS.OVERFLOW and IRQ_FLAGS.OVERFLOW
+     - from f + 2, with the counts
    * - STATUS.END_SENT
      - one or two cycles after the vector with END is taken
-   * - STATUS.STOPPED and IRQ_FLAGS.STOP
-     - any cycle from t + 1 until two cycles after the END pad is valid
    * - STATUS.MATCH_WAIT
-     - set from r + 1 and clear from d + 1. Between a stop and the end of its
-       run it is not checked, and it is clear once RUNNING is clear
+     - set from r + 1 and clear from d + 1. A verdict that waits when a stop
+       is taken is not checked until its run ends, and MATCH_WAIT is clear
+       once RUNNING is clear
    * - decisions and stops after an end at once
      - taken through cycle e and never from e + 1, like results
    * - ``stop_req_o`` after a stop
      - low from t + 1, so section 6.4's "until the run ends" applies when no
        stop is taken
-   * - results after the END result
-     - ignored, because the run has ended
+   * - END pad of a stop in a + 1
+     - valid in t + 2 = a + 3 by the stop rule, ahead of the a + 4 of the
+       first vector of a run
    * - CTRL commands
      - only bits of byte lane 0 with ``pstrb_i[0]`` set act or cause PSLVERR
-   * - LINE of a result error
-     - not checked when the oldest entry is a pad
    * - read data with PSLVERR
      - not checked
    * - wait states of unmapped and misaligned addresses
@@ -600,10 +594,12 @@ case fails or the figure misses its target.
 7.1 Generator
 -------------
 
-``python3 dv/ps/tests/gen_cases.py`` writes every sequencer case file from
-fixed seeds, and ``--check`` reports the files that differ from what it
-would write. Each generated file starts with a line that names the
-generator. A case loads its programs and configuration over APB, starts a
+``python3 dv/ps/tests/gen_cases.py`` writes the generated sequencer case
+files from fixed seeds, and ``--check`` reports the files that differ from
+what it would write. Each generated file starts with a line that names the
+generator. ``ps_smoke``, ``ps_sync_match``, ``ps_capture_overflow``,
+``ps_start_result``, ``ps_stop_after_start`` and ``ps_stop_match_wait`` are
+written by hand. A case loads its programs and configuration over APB, starts a
 run, polls STATUS until RUNNING is clear and reads back STATUS, IRQ_FLAGS,
 the error record, the counts, PIN_FAIL and the first capture entries, then
 clears IRQ_FLAGS. Commands that must meet a run at a given cycle are placed
@@ -658,8 +654,11 @@ calls and jumps to every word position.
    * - ``ps_sync_latency``, ``ps_sync_ready``
      - sync mode with results in different cycles, aligned vector for vector,
        and with random ready and latency spread
-   * - ``ps_sync_stop``, ``ps_sync_stop_wait``
-     - the chip stop in a repeat of both instances, and in a match wait
+   * - ``ps_sync_stop``, ``ps_sync_stop_wait``, ``ps_stop_after_start``
+     - the chip stop in a repeat of both instances, in a match wait, and in
+       the cycle after START
+   * - ``ps_stop_match_wait``
+     - an iteration end result after a stop, which forms no verdict
    * - ``ps_stop_local``
      - stops in a repeat, on the END vector, after a timeout, with a stalled
        port, and ahead of a line with a pattern error
@@ -669,9 +668,9 @@ calls and jumps to every word position.
    * - ``ps_tg_error_restart``, ``ps_review_5``
      - TG error results with vectors in flight, at P = T and 1.5 T, then a
        restart
-   * - ``ps_capture_overflow``
+   * - ``ps_capture_entries``, ``ps_capture_overflow``
      - 300 fails, all 256 entries read, older entries kept above
-       CAPTURE_COUNT
+       CAPTURE_COUNT, the overflow flags and ``irq_o``
    * - ``ps_idle_results``
      - TG results and an error result while idle
    * - ``ps_reset_midrun``
@@ -683,9 +682,9 @@ calls and jumps to every word position.
    * - ``ps_irq_race``
      - a DONE clear swept across the cycle DONE is set, and ABORT swept
        across the END result
-   * - ``ps_start_results``
+   * - ``ps_start_results``, ``ps_start_result``
      - START across the results of an aborted run, the three result sequence
-       causes
+       causes, a result in a + 1
    * - ``ps_random_1`` to ``ps_random_4``
      - random programs with random ready at P = 1.5 T to 3 T and random fails
    * - ``ps_target_rate_1`` to ``ps_target_rate_4``, ``ps_target_latency``,
@@ -738,13 +737,312 @@ They are listed in the following table with the figures of the last run.
      - 69,651 results in consecutive cycles, FAIL_COUNT 69,651, all 512
        capture halves bit-exact
 
-9. Results and Known Issues
-===========================
+9. System Test
+==============
 
-``make test-ps PS_JOBS=3`` runs the 47 sequencer cases and the 6 cases of
-the TG model in about one minute. The cases that fail for a design fault stay
-in the suite and are listed in ``dv/ps/known_issues.txt``. They are listed in
-the following table.
+9.1 Testbench
+-------------
+
+The system test runs one ``tmu_ps_top`` in front of one ``tmu_tg_top``,
+connected as on the chip. The vector stream and the result stream join the
+two blocks directly, and the timing generator is started by ``start_i``.
+The sequencer runs in local mode, with its decision and stop inputs looped
+back from its own verdict and stop outputs. Behind the timing generator sit
+the timing macro, fixture and device model of its own testbench
+(``tb_tg_macro``), so every result comes from compares of placed edges
+against the device's programmed waveform. Each block has the APB4 master,
+reset driver and monitor of its own testbench. The cycle timing is that of
+section 2.2. The files are listed in the following table.
+
+.. list-table:: System test files
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``dv/ps/system/tb_ps_tg_top.sv``
+     - clock, both blocks, case reader, cycle loop, watchdog
+   * - ``dv/ps/system/tb_ps_tg.f``
+     - testbench file list, taken from ``dv/tg/tb`` and ``dv/ps/tb``
+   * - ``dv/ps/system/run_system.py``
+     - builds, runs and checks the cases
+   * - ``dv/ps/system/check_system.py``
+     - checker of both logs against both reference models
+   * - ``dv/ps/system/system.mk``
+     - the ``test-ps-tg`` make target
+   * - ``dv/ps/system/tests/cases``
+     - the system cases
+
+``make test-ps-tg`` builds one simulator from ``rtl/tg.f`` and ``rtl/ps.f``,
+with each shared cell once, into ``build/ps_tg/sim`` and runs every case, or
+the names in ``PS_TG_CASES``, with ``PS_TG_JOBS`` simulations in parallel (2
+by default). It is not part of ``make test`` yet. A case passes under the
+rules of section 2.6, applied to both logs and to ``check_system.py``.
+Failures listed in ``dv/ps/known_issues.txt`` are reported as XFAIL.
+
+9.2 Case and Log Files
+----------------------
+
+A system case holds the sequencer lines ``cycles``, ``seed``, ``reset``,
+``apb`` and ``poll`` of section 3.2, and lines of the timing generator's case
+file (Tynset-TMU Timing Generator Verification Plan, section 4.2) behind the
+word ``tg``: ``skew``, ``device``, ``jitter``, ``reset``, ``apb``, ``start``,
+``drop`` and ``spurious``. Lines of the TG model, the device model and the
+stub of section 3.2 are refused. Lines that begin with ``#expect`` hold
+values worked out by hand from the program, the device waveform and the two
+specifications. They are listed in the following table.
+
+.. list-table:: Expectation lines
+   :header-rows: 1
+
+   * - Line
+     - Check
+   * - ``#expect pad WORD``
+     - the pad word, skipped by ``after``
+   * - ``#expect taken WORD N``
+     - WORD is taken N times, for example the ENDMATCH vector once per
+       iteration
+   * - ``#expect after WORD W...``
+     - after the last WORD taken, and any pads, exactly the vectors W are
+       taken
+   * - ``#expect trigs N``
+     - ``trig_o`` is high in N cycles
+   * - ``#expect read ADDR VALUE``
+     - the last sequencer read of ADDR without PSLVERR returns VALUE
+   * - ``#expect tgread ADDR VALUE``
+     - the same for the timing generator
+   * - ``#expect capture E VECTOR LINE FAIL KIND``
+     - the last reads of CAPTURE[E] hold these fields, VECTOR ``-`` when the
+       model alone gives it
+
+The testbench writes two logs. ``NAME.ps.log`` has the format of section 3.3
+and ``NAME.tg.log`` that of the timing generator's log, with a ``take`` line
+for every vector that the timing generator takes from the sequencer.
+
+9.3 Checks
+----------
+
+``check_system.py`` makes the following checks, and every difference fails
+the case:
+
+- The timing generator's reference model in ``dv/tg/model`` is given a vector
+  source made of the vectors that the sequencer sent. Each vector is offered
+  from the first cycle after the take before it in which ``vec_valid_o`` is
+  high, because the sequencer holds a vector until it is taken. Its takes,
+  events, edge times, results, fixture route, interrupt and register reads
+  are compared with the TG log as the timing generator's checker does.
+- Expected trigger pulses are the cycles floor(t0) of every issued vector
+  with TRIG, with t0 from the model's issue record. ``trig_o`` must be high in
+  exactly these cycles.
+- The pattern sequencer's reference model in ``dv/ps/model`` is given the
+  sequencer log. It checks every vector sent, the verdicts and decisions, the
+  port levels, the counts, the capture entries and every register read.
+- The ``#expect`` lines are checked against the logs.
+
+The derived TG case is written to ``build/ps_tg/cases/NAME.tg.case``.
+
+9.4 Cases
+---------
+
+Both cases run one program on timing set 1 (P = T) and set 2 (P = 1.5 T)
+with the same device: pin 1 reads high, pin 2 low and pin 0 is the status
+pin. A failing vector outside a match body is made by comparing pin 1 low or
+pin 2 high. The three 1.5 T vectors before the match leave every later t0
+half way between two clock edges, so the trigger pulses test the rounding
+down of t0. The cases are listed in the following table.
+
+.. list-table:: System cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``ps_tg_match``
+     - a match loop of at most 10 iterations on status pin 0, which reads
+       high from the fourth iteration on. The loop closes after 4 iterations,
+       and the vectors after it follow. Six failing vectors outside the body
+       are counted and captured, the three failing iterations are not, and
+       the timing generator counts all nine. Nine trigger pulses
+   * - ``ps_tg_timeout``
+     - the same program with at most 3 iterations and a status pin that
+       never reads high. The match timeout is captured with kind 1, sets
+       ERR_INFO and IRQ_FLAGS.MATCH_TIMEOUT, and adds nothing to PIN_FAIL.
+       Eight trigger pulses
+
+The device change of ``ps_tg_match`` is placed half way between the strobes
+of iterations 3 and 4, 19 cycles from each. The case file gives the
+arithmetic.
+
+10. Proofs
+==========
+
+10.1 Method
+-----------
+
+``make formal`` runs two SymbiYosys proofs of pattern sequencer units next to
+those of the other blocks. Each harness in ``dv/ps/formal`` holds one unit,
+constrains its inputs to what the rest of the block presents, and checks its
+outputs against reference bookkeeping of its own. The tracker proof follows
+one watched entry, which the solver may pick anywhere in a trace, so what is
+proved for it holds for every entry.
+
+Yosys takes only clocked assertions of one expression, so every property is
+written a second time as concurrent SVA. The ``test-ps-*-formal`` targets
+drive the same harness with random stimulus in Verilator, with these SVA, the
+environment constraints as assertions and the unit's own assertions all
+enabled. Each simulation counts the corner cases it must reach and fails if
+one is missing.
+
+Both proofs are unbounded, by k-induction. Lemmas that tie the unit's state
+to the reference bookkeeping make the properties inductive. Every lemma is
+asserted too, so a wrong lemma fails the proof rather than weakening it. The
+cover task of each target shows that the constrained environment reaches the
+cases that matter.
+
+10.2 Properties
+---------------
+
+The proofs are listed in the following table.
+
+.. list-table:: Pattern sequencer proofs
+   :header-rows: 1
+
+   * - Target
+     - Unit and size
+     - Properties
+   * - ``formal-ps-track``
+     - ``tmu_ps_track`` at its shipped size, 64 entries and 40-bit counts
+     - Every result taken removes exactly one entry, and the watched entry is
+       the head exactly when the result with its vector number is taken, so
+       results and entries pair one to one and in order. RESULT_COUNT counts
+       every result taken. Behind results in order no result sequence error
+       is reported, only the timing generator error, and ``run_done`` follows
+       exactly the END result. The tracker never holds more than 64 entries
+       and never takes an entry while it holds 64. ``track_full`` is high
+       exactly while 63 or more vectors are in flight, so behind the 52 of
+       section 6.2 of the specification it never rises.
+   * - ``formal-ps-track``
+     - the same harness
+     - A decision pulse comes only in the cycle after a cycle in which a
+       verdict waited, and a verdict waits only from the cycle after an
+       iteration end result of the run taken before any stop. The pulse ends
+       the wait, so each iteration end gets at most one decision. START and
+       every run end clear the wait, so no decision follows START until a new
+       iteration end. A waiting verdict is decided in the first cycle with
+       ``decision_valid_i`` in sync mode, or at once in local mode, unless a
+       stop is taken in that cycle. MATCH_WAIT and ``verdict_ready_o`` follow
+       the waiting verdict exactly and are neutral while idle, in local mode
+       and after a stop. In sync mode the decision's pass bit is
+       ``decision_pass_i``.
+   * - ``formal-ps-fetch``
+     - ``tmu_ps_fetch``, 8-line queue, pattern memory replaced by a free word
+       (section 5.4)
+     - The flow of a run starts in the cycle after a line is first at the
+       head, after START or after a decision, and ends when the line that
+       halts the fetch (END, ENDMATCH or a pattern error) leaves the head, or
+       on a stop, flush, START or run end. The head is valid in every cycle
+       of the flow. A line is at the head two cycles after the start pulse or
+       a decision pulse unless a stop, flush or run end comes between. In the
+       flow, every cycle with at least 4 free places and no halting line in
+       the queue pushes at least one line, and so does every cycle with a
+       read in flight and 4 free places. No push exceeds the free places.
+
+With the emitter taking one line per clock, a valid head in every cycle of the
+flow is the vector rate of section 5.5 of the specification seen from the
+fetch side.
+
+10.3 Environment
+----------------
+
+The constraints of each harness are listed in the following table. Inputs
+not named are free in every cycle.
+
+.. list-table:: Proof environments
+   :header-rows: 1
+
+   * - Target
+     - Constraints
+   * - ``formal-ps-track``
+     - reset in the first cycle. Run control follows the register file: START
+       only while idle, CONFIG written only while idle, flush in the cycle
+       after an ABORT access or a failing check, and a normal end in the cycle
+       after ``run_done``. Vectors pass through a model of the emitter's output
+       register, loaded only while the tracker is not full and not after the
+       END vector, and pushed when the port takes them. A pad carries no body
+       or iteration mark, an iteration end is a body vector, and only an
+       iteration end carries the last-iteration mark. From the load of an
+       iteration end to its decision only pads are loaded, and an END pad only
+       after a stop. Results come one per vector in order, only for vectors
+       taken in earlier cycles and not after the END result or a failing one,
+       with SEQ equal to the vector number and the last flag on the END
+       vector. ERROR, fail masks, port ready, ABORT, decisions, the stop input,
+       the watch choice and later resets are free. No result delay is bounded,
+       so 64 vectors can be in flight.
+   * - ``formal-ps-fetch``
+     - reset in the first cycle. START only while idle, flush and normal end
+       in any running cycle but that of the start pulse, no pattern memory
+       access. The emitter pops only a valid head. A stop pulse comes in any
+       running cycle but that of the start pulse. A decision pulse comes only
+       after the ENDMATCH line of a match wait has left the queue, once per
+       wait and never with a stop. START_ADDR, the pass bit, pops and later
+       resets are free.
+
+10.4 Pattern Memory Abstraction
+-------------------------------
+
+The fetch proof replaces the RAM wrapper by the stand-in
+``dv/ps/formal/tmu_ram_1p.sv``. Its read word is a free input in every cycle,
+so it covers every content of the 4,096-line memory and also a word that
+changes between two reads of one address. The delivery properties therefore
+hold for every program. The proof does not check which word is read. Read
+addresses, bank selection and the lines that enter the queue are checked by
+``test-ps-fetch`` against its next-line model. In simulation the stand-in
+returns four random lines on every read, most of them NEXT, with short loops
+and random targets.
+
+10.5 Results
+------------
+
+The targets gave the results of the following table on a shared 8-core
+machine under heavy load. Both proofs are unbounded, so no depth limits their
+claims. The depth given is the induction length.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Proof
+     - Covers
+     - Simulation
+   * - ``formal-ps-track``
+     - smtbmc bitwuzla, k-induction depth 4
+     - pass, 98 s
+     - 6 of 6 by depth 14, 10 s
+     - ``test-ps-track-formal``, 400,000 cycles, pass
+   * - ``formal-ps-fetch``
+     - smtbmc bitwuzla, k-induction depth 3
+     - pass, 38 s
+     - 4 of 4 by depth 12, 22 s
+     - ``test-ps-fetch-formal``, 400,000 cycles, pass
+
+The covers of the tracker stop at depth 14, so a full tracker is reached only
+by the simulation, which holds 64 entries in flight in a run with ``SEED`` 1.
+The proofs found no fault in the RTL. To show that they are not vacuous, each
+was also run on copies of its unit with one deliberate fault: a waiting
+verdict kept while idle and ``track_full`` one entry late in the tracker, and
+a fetch that stops after a JUMP and a head flag one cycle late in the fetch
+unit. Every copy failed its proof, and the JUMP fault gave a trace from reset
+in which the head runs empty in the flow. The proofs check the units alone.
+The emitter, the register file and the wiring of the top are covered by the
+cases of section 2.
+
+11. Results and Known Issues
+============================
+
+``make test-ps PS_JOBS=3`` runs the 51 sequencer cases and the 6 cases of
+the TG model in about one minute, and every case passes with random initial
+state seeds 1 and 7. A case that fails for a design fault stays in the suite
+and is listed in ``dv/ps/known_issues.txt``, which is empty. The cases found
+the design faults in the following table, both since fixed.
 
 .. list-table:: Design faults found
    :header-rows: 1
@@ -752,7 +1050,7 @@ the following table.
    * - Case
      - Stimulus
      - Expected
-     - Seen
+     - Seen before the fix
    * - ``ps_start_results``
      - START in cycle a while an aborted run's results still arrive, one of
        them in a + 1
