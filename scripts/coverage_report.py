@@ -64,6 +64,8 @@ parser.add_argument("--plan", type=Path, default=Path("doc/verification.rst"), h
 parser.add_argument("--cases", type=Path, default=Path("dv/tests/cases"), help="folder of the top-level cases")
 parser.add_argument("--known", type=Path, default=Path("dv/tests/known_issues.txt"), help="known issues")
 parser.add_argument("--runs", default="unit top reps", help="run logs, each must end in 'exit 0'")
+parser.add_argument("--cover-sources", default="rtl/",
+                    help="path prefixes of the files whose cover statements count")
 args = parser.parse_args()
 PLAN, CASES, KNOWN = args.plan, args.cases, args.known
 
@@ -131,9 +133,18 @@ for number, record in enumerate(merged.read_text(errors="replace").splitlines(),
         if point["t"] == "branch" or point["t"] == "line" and point["o"] in ("case", "if", "elsif", "else"):
             key = (point["f"], int(point["l"]), point["o"])
             branches[key] = branches.get(key, 0) + int(count)
-        elif point["t"] == "user" and point["f"].startswith("rtl/"):
-            key = point["page"].split("/")[1].split("__")[0] + "." + point["o"]
+        elif point["t"] == "user" and point["f"].startswith(tuple(args.cover_sources.split())):
+            module = point["page"].split("/")[1].split("__")[0]
+            key = module + "." + point["o"]
             covers[key] = covers.get(key, 0) + int(count)
+
+            # A per-instance build keeps each generate index, for example
+            # tmu_ps_fetch.g_cover[2].c_loop
+            scope = point.get("h", "").rsplit(".", 1)[-1]
+            if re.search(r"__BRA__\d+__KET__", scope):
+                scope = scope.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+                key = module + "." + scope
+                covers[key] = covers.get(key, 0) + int(count)
     except (AttributeError, ValueError, KeyError, IndexError):
         if record.strip() and not record.startswith("#"):
             fail(f"{merged}:{number}: line not understood")
@@ -219,7 +230,7 @@ for number, entry in enumerate(read(args.cover_map).splitlines(), 1):
     rest = " ".join(rest.split())
     if word == "point" and rest not in cover_map:
         point, cover_map[rest] = rest, []
-    elif point and (word == "cover" and re.fullmatch(r"\w+\.\w+", rest)
+    elif point and (word == "cover" and re.fullmatch(r"\w+(\.\w+\[\d+\])*\.\w+", rest)
                     or word == "line" and re.fullmatch(r"\S+ /.+/", rest)
                     or word == "none" and len(rest.split()) >= 3):
         cover_map[point].append((word, rest))
