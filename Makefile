@@ -79,7 +79,7 @@ mutants-tg:
 
 mutants-ps:
 	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/ps/mutants --list $(PS_F) \
-	    --top tmu_ps_top --work $(BUILD)/mutants_ps --eqy-jobs 2 --eqy-sat 30 --baseline
+	    --top tmu_ps_top --work $(BUILD)/mutants_ps --eqy-jobs 2 --eqy-sat 30 --timeout 2400 --baseline
 
 clean:
 	rm -rf $(BUILD)

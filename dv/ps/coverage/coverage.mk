@@ -8,14 +8,15 @@ PS_COV_TIMEOUT_S ?= 1200
 PS_COV_MIN       ?= 90
 
 # Per-instance counts keep the word position of the fetch unit's covers,
-# which sit in a generate loop. The bound cover module is built into the
-# cases only.
+# which sit in a generate loop. The cases are built from a file list that
+# adds the bound cover module after the RTL, so that its types are known.
 PS_COV_VFLAGS    := --coverage-line --coverage-user --coverage-per-instance
-PS_COV_BIND      := dv/ps/coverage/tb_ps_cover.sv
+PS_COV_LIST      := dv/ps/coverage/ps_cover.f
 
 # Unit tests of the pattern sequencer, read when the recipe runs, after every
-# unit fragment has added its targets
-PS_COV_UNIT_TESTS = $(filter test-ps-%,$(UNIT_TESTS))
+# unit fragment has added its targets. The random runs of the proof
+# harnesses drive the units outside the block and are left out.
+PS_COV_UNIT_TESTS = $(filter-out %-formal,$(filter test-ps-%,$(UNIT_TESTS)))
 
 # The unit fragments take VSIM_FLAGS and VSIM_RUN from the command line of a
 # second make, and $@ is left for that make to expand, which gives one
@@ -46,7 +47,7 @@ coverage-ps:
 	  echo "exit $$?"; } > $(PS_COV_DIR)/unit.log 2>&1 & \
 	{ TMPDIR=/tmp VERILATOR=$(VERILATOR) timeout $(PS_COV_TIMEOUT_S) $(PYTHON) dv/ps/run_cases.py \
 	    -j $(PS_JOBS) --build-jobs $(PS_COV_JOBS) --build $(PS_COV_DIR)/top --seed $(SEED) \
-	    --vflags '$(PS_COV_VFLAGS) $(PS_COV_BIND)' --cov-dir $(PS_COV_DIR)/dat/top; \
+	    --rtl $(PS_COV_LIST) --vflags '$(PS_COV_VFLAGS)' --cov-dir $(PS_COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(PS_COV_DIR)/top.log 2>&1; \
 	wait; \
 	$(PS_COV_REPORT) --unit-tests '$(PS_COV_UNIT_TESTS)' 2>&1 | tee $(PS_COV_DIR)/report.txt; \

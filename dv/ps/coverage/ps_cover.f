@@ -1,0 +1,2 @@
+-f rtl/ps.f
+dv/ps/coverage/tb_ps_cover.sv
