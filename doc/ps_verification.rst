@@ -687,6 +687,19 @@ calls and jumps to every word position.
        causes, a result in a + 1
    * - ``ps_random_1`` to ``ps_random_4``
      - random programs with random ready at P = 1.5 T to 3 T and random fails
+   * - ``ps_count_after_start``
+     - count reads set up in the cycle of the START pulse, one count first in
+       each run
+   * - ``ps_error_meet``
+     - START swept over the results of an aborted run at P = 8 T into a
+       pattern error at the first line, so a sequence error and the pattern
+       error are reported in one cycle
+   * - ``ps_pad_tg_error``
+     - TG errors swept across the END pad of a pattern error, one of them
+       while the pad is loaded but not taken
+   * - ``ps_reset_match_wait``
+     - a reset of one instance in its match wait in sync mode, the other
+       instance deciding alone afterwards
    * - ``ps_target_rate_1`` to ``ps_target_rate_4``, ``ps_target_latency``,
        ``ps_target_fail``
      - the targets of section 8
@@ -1035,14 +1048,347 @@ in which the head runs empty in the flow. The proofs check the units alone.
 The emitter, the register file and the wiring of the top are covered by the
 cases of section 2.
 
-11. Results and Known Issues
+11. Coverage
+============
+
+11.1 Measurement
+----------------
+
+``make coverage-ps`` measures line, branch and cover-point coverage of the
+pattern sequencer. It builds the cases of section 7 and the TG model cases
+with Verilator line and user coverage into ``build/cov_ps``, builds the fetch
+unit test ``test-ps-fetch`` the same way beside them, runs everything with
+the seed ``SEED`` and writes one coverage file per case and per unit test.
+``scripts/coverage_report.py`` merges them and reports on the sources of
+``rtl/ps.f``. The report fails below 90% of lines or of branches, on a cover
+point of section 11.2 that is not hit, on a case without coverage data that
+is not a known issue, and on any failed run. The random runs of the proof
+harnesses (section 10) drive the units without the rest of the block and are
+not counted.
+
+The builds use ``--coverage-per-instance``, so a cover statement inside a
+generate loop keeps its index. The fetch unit's covers of operations and
+errors sit in a loop over the four word positions, and the cover-point map
+names them by position, for example ``tmu_ps_fetch.g_cover[2].c_loop``.
+
+Three groups of cover points have no statement in the RTL: pads after a
+decision, pattern errors by cause, and access errors. They are written in
+the module ``tb_ps_cover`` (``dv/ps/coverage/tb_ps_cover.sv``), which is
+bound into every instance of ``tmu_ps_top`` and reads its internal nets. The
+cases are built for coverage from ``dv/ps/coverage/ps_cover.f``, which adds
+this module after the RTL, so the ordinary test build is unchanged. A pad
+after a decision is a pad taken at the port after the decision pulse and
+before the first vector of a line.
+
+Exclusions are listed with their reasons in
+``dv/ps/coverage/exclusions.txt``. They are the package, the shared FIFO,
+which the sequencer does not instantiate, the top level, which holds only
+instances and wiring, and the cleared arm of the two count latches of the
+register file. APB puts a setup phase between two access phases, so a read
+completes no earlier than two cycles after the START access, while the
+latches see the clear only in the cycle after it.
+
+The tracker covers ``c_full`` and the emitter's ``c_full_hold`` are not in
+the plan. Behind a timing generator the tracker holds at most 48 entries
+(16 vectors in the input FIFO and 32 issued without a result), below the 63
+at which it reports full.
+
+11.2 Cover Points
+-----------------
+
+The cover points are given in the following table with cases that reach
+them. Each point is mapped to its cover statements in
+``dv/ps/coverage/cover_points.txt``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Cases
+   * - every operation ending a segment at word position 0
+     - ``ps_op_positions``, ``ps_endloop_endmatch``, ``ps_random_1`` to
+       ``ps_random_4``
+   * - every operation ending a segment at word position 1
+     - ``ps_op_positions``, ``ps_endloop_endmatch``, ``ps_random_1`` to
+       ``ps_random_4``
+   * - every operation ending a segment at word position 2
+     - ``ps_op_positions``, ``ps_endloop_endmatch``, ``ps_random_1`` to
+       ``ps_random_4``
+   * - every operation ending a segment at word position 3
+     - ``ps_op_positions``, ``ps_endloop_endmatch``, ``ps_random_1`` to
+       ``ps_random_4``
+   * - segment entered at every word position
+     - ``ps_op_positions``, ``ps_one_line_bodies``, ``ps_call_return``
+   * - segment running to the end of its word
+     - ``ps_nested_loops``, ``ps_op_positions``
+   * - fetch held by the line queue, and the line queue at its depth of 8
+     - ``ps_call_return``, ``ps_nested_loops``, ``test-ps-fetch``
+   * - loop and call stacks at their depth of 4
+     - ``ps_nested_loops``, ``ps_call_return``, ``ps_perr_cause1``,
+       ``ps_perr_cause2``
+   * - pattern memory written while idle, and an access with wait states
+     - every sequencer case
+   * - TRIG on a line with repeats
+     - ``ps_repeat_trig``, ``ps_review_4``
+   * - pads in a match wait
+     - ``ps_match_found``, ``ps_match_timeout``
+   * - pads after a passing and after a failing decision
+     - ``ps_match_found``, ``ps_endloop_endmatch``
+   * - match passed, repeated after a failing iteration, and timed out
+     - ``ps_match_found``, ``ps_match_timeout``
+   * - stop in a match wait, and an iteration end whose result follows a stop
+     - ``ps_sync_stop_wait``, ``ps_stop_match_wait``, ``ps_match_timeout``
+   * - stop pad loaded, also when the output register is busy
+     - ``ps_stop_local``, ``ps_random_1``
+   * - stop while the fetch is held by the line queue
+     - ``ps_random_2``, ``ps_random_3``, ``test-ps-fetch``
+   * - stop taken in the cycle of the START pulse
+     - ``ps_stop_after_start``
+   * - pattern error at every word position
+     - ``ps_perr_cause0`` to ``ps_perr_cause7``
+   * - pattern error of each cause 0 to 7
+     - ``ps_perr_cause0`` to ``ps_perr_cause7``
+   * - pattern error after the repeats of the line before it
+     - ``ps_perr_cause0`` to ``ps_perr_cause7``, ``ps_review_4``
+   * - result sequence error of each cause (no entry, SEQ, last flag)
+     - ``ps_start_results``
+   * - timing generator error result
+     - ``ps_tg_error_restart``, ``ps_review_5``
+   * - match timeout captured
+     - ``ps_match_timeout``, ``ps_stop_local``
+   * - errors of two codes in one cycle
+     - ``ps_error_meet``
+   * - access error
+     - ``ps_apb_access``, ``ps_abort``
+   * - capture overflow
+     - ``ps_capture_overflow``, ``ps_capture_entries``
+   * - pin count saturated at 65,535
+     - ``ps_target_fail``
+   * - failing vectors captured in consecutive cycles
+     - ``ps_capture_overflow``, ``ps_target_fail``
+   * - result in the cycle of the START pulse
+     - ``ps_start_result``, ``ps_start_results``
+   * - ABORT in the cycle of the END result
+     - ``ps_irq_race``
+   * - interrupt flag cleared in the cycle it is set
+     - ``ps_irq_race``
+   * - access in the first cycle after reset
+     - ``ps_reset_midrun``, ``ps_reset_match_wait``, and most cases at their
+       first access
+   * - reset in a run and in a match wait
+     - ``ps_reset_midrun``, ``ps_reset_match_wait``
+   * - wrap of the 40-bit vector number
+     - none, not reached (section 11.3)
+
+11.3 Results
+------------
+
+``make coverage-ps PS_JOBS=3`` with ``SEED`` 1 gave the results of the
+following table on a shared 8-core machine at a load of about 40.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - lines
+     - 587 of 589 (99.7%)
+   * - branches
+     - 269 of 272 (98.9%)
+   * - cover points
+     - 33 of 34, with 93 cover statements
+   * - excluded
+     - the package, the shared FIFO, the top level, and 2 lines of the
+       register file
+   * - run time
+     - 1 min 31 s, 61 cases (one a known issue) and 1 unit test
+
+The point not met is the wrap of the 40-bit vector number. It needs 2^40
+vectors, about 1.1 * 10^12 clocks, far beyond what a simulation can run, so
+the report fails on it and ``make coverage-ps`` exits with 1. The same run
+leaves the code of the wrap uncovered: the carry and WRAP updates of the
+emitter's vector count (two lines and two branches). The third branch not
+taken is the saturation of FAIL_COUNT, which needs 2^32 - 1 failing vectors.
+
+12. Mutants
+===========
+
+12.1 Table
+----------
+
+``dv/ps/mutants/mutants.tsv`` holds 30 deliberate test bugs in the pattern
+sequencer RTL. Each row is one line of one unit with its old text, its new
+text, the operator that made it and the make target that must fail on it. A
+row is only ever applied to a copy of the tree. ``scripts/mutants_draw.py
+--split`` drew the lines with ``shuf`` from a fixed random source and took
+each fault from the script's fixed list of operators. The draws were spread
+over the units by size and split evenly between control and data logic, as
+given in the following table, which counts the rows now in the table.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - Unit
+     - Control
+     - Data
+     - Target
+   * - ``tmu_ps_fetch``
+     - 4
+     - 6
+     - ``test-ps-fetch``
+   * - ``tmu_ps_regs``
+     - 4
+     - 4
+     - ``test-ps-regs-cases``
+   * - ``tmu_ps_emit``
+     - 3
+     - 2
+     - ``test-ps-run-cases``
+   * - ``tmu_ps_track``
+     - 3
+     - 2
+     - ``test-ps-run-cases``
+   * - ``tmu_ps_capture``
+     - 1
+     - 1
+     - ``test-ps-capture-cases``
+
+A line counts as control when it branches, assigns a one-bit constant or
+names a control signal (the ``CONTROL`` pattern of the draw script), and as
+data otherwise. Loop headers and declarations are not drawn, and the top
+level and the package hold no line that an operator can change.
+
+The first draw gave rows M01 to M30. Three of them widened a constant slice
+past its vector, which slang refuses, so they left the table for
+``dv/ps/mutants/removed.tsv``: M03 and M07 of the fetch unit and M14 of the
+register file. A second draw with another seed added M31 and M32 to the fetch
+unit and M33 to the register file, one of the same class for each row
+removed.
+
+12.2 Targets
+------------
+
+Each row names the cheapest target expected to fail on it, chosen before the
+first run. The targets are listed in the following table.
+
+.. list-table:: Mutant targets
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``test-ps-fetch``
+     - fetch unit test
+   * - ``test-ps-regs-cases``
+     - 14 cases of registers, run control, the error record, interrupts and
+       resets
+   * - ``test-ps-run-cases``
+     - 27 cases of repeats, pads, verdicts, stops and result checks
+   * - ``test-ps-capture-cases``
+     - 9 cases of fail counts, pin counts, capture entries and overflow
+
+The case lists are in ``dv/ps/mutants/mutants.mk``, and each target runs its
+cases two at a time (``PS_MUTANT_JOBS``). Five cases were added to the
+lists after the first run: ``ps_stop_after_start``, ``ps_capture_overflow``
+and ``ps_target_fail``, which had failed on the unmutated tree before,
+``ps_capture_entries``, which was new, and ``ps_stop_match_wait``.
+
+A row is killed when its target fails on a check: a checker difference, an
+assertion, a ``FAIL`` line of the unit test or the cycle watchdog of a
+testbench. A failed build and a wall-clock time-out of a case are not kills.
+The case runner names the checker that failed ahead of its reason, which
+``scripts/mutants_run.py`` strips before it reads the reason.
+
+12.3 Results
+------------
+
+``make mutants-ps`` applies every row to its own copy of the tree under
+``build/mutants_ps``, checks that slang elaborates the copy with
+``tmu_ps_top`` as top, and runs the row's target there, ``JOBS`` rows at a
+time. Every target is also run on an unmutated copy, and the run fails when
+one of them fails there. A survivor listed in
+``dv/ps/mutants/equivalent.tsv`` passes only when eqy proves the mutated unit
+equal to the original in the same run, each partition first given to yosys
+``sat`` for up to 30 s. The fetch unit splits into about 4,000 partitions,
+so the target allows 2,400 s for each target run and each proof. A survivor listed in ``dv/ps/mutants/waivers.tsv`` passes with the
+reason given there. The results are given in the following table.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Proved equal by eqy
+     - Waived
+     - Survived
+   * - ``tmu_ps_fetch``
+     - 10
+     - 8
+     - 2 (M09, M32)
+     - 0
+     - 0
+   * - ``tmu_ps_regs``
+     - 8
+     - 6
+     - 1 (M15)
+     - 1 (M13)
+     - 0
+   * - ``tmu_ps_emit``
+     - 5
+     - 4
+     - 0
+     - 1 (M21)
+     - 0
+   * - ``tmu_ps_track``
+     - 5
+     - 5
+     - 0
+     - 0
+     - 0
+   * - ``tmu_ps_capture``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - total
+     - 30
+     - 25
+     - 3
+     - 2
+     - 0
+
+The run took 39 min with ``JOBS=3`` at a load of about 40 on a shared 8-core
+machine, of which the eqy proofs of M09 and M32 took about 20 min.
+
+M09 and M32 widen a slice or an index of the line queue's slot select past
+the bits that are used, and M15 widens the slice of RESULT_COUNT_LO past the
+32 bits of the read data. M13 and M21 change a reset value that is
+overwritten before it is read: the running flag of an access's first cycle
+is written in the cycle that makes it readable, and the START pulse clears
+the vector count's carry before any vector is taken. eqy cannot prove either,
+because it takes the unit's state as a free input.
+
+M26 sets the tracker's full flag for one cycle after START. It survived the
+first run, because no case in the run subset then took a stop in the cycle
+of the START pulse, and ``ps_stop_after_start`` kills it since it joined the
+subset.
+
+13. Results and Known Issues
 ============================
 
-``make test-ps PS_JOBS=3`` runs the 51 sequencer cases and the 6 cases of
-the TG model in about one minute, and every case passes with random initial
-state seeds 1 and 7. A case that fails for a design fault stays in the suite
-and is listed in ``dv/ps/known_issues.txt``, which is empty. The cases found
-the design faults in the following table, both since fixed.
+``make test-ps PS_JOBS=3`` runs the 55 sequencer cases and the 6 cases of
+the TG model in about one minute. A case that fails stays in the suite and is
+listed in ``dv/ps/known_issues.txt``. One case is listed there,
+``ps_pad_tg_error``, which meets a point that the specification leaves open.
+The END pad of a pattern error is loaded into the output register, and a TG
+error result ends the run before the pad is taken. The RTL records the
+pattern error (code 1, with the pad's vector number) and sets both
+IRQ_FLAGS.PATTERN and IRQ_FLAGS.TG_ERROR. The model reports a pattern error
+only when its END pad is taken, so it expects code 3 and TG_ERROR alone. The
+specification must say which is meant. Every other case passes with random
+initial state seeds 1 and 7. The cases found the design faults in the
+following table, both since fixed.
 
 .. list-table:: Design faults found
    :header-rows: 1
@@ -1063,5 +1409,5 @@ the design faults in the following table, both since fixed.
      - STATUS.MATCH_WAIT clear once the run has ended (STATUS 0x1C)
      - MATCH_WAIT stays set after RUNNING falls (STATUS 0x1E)
 
-Not run: the wrap of the 40-bit vector number, the saturation of FAIL_COUNT,
-and coverage, formal and mutant runs of the sequencer.
+Not run: the wrap of the 40-bit vector number and the saturation of
+FAIL_COUNT.
