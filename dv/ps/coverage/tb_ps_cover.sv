@@ -53,18 +53,17 @@ module tb_ps_cover
 
   `TMU_COVER(c_cause_reserved_op, pattern_error && (pattern_err_i.cause == CAUSE_RESERVED_OP),
              clk_i, rst_ni)
-  `TMU_COVER(c_cause_loop_depth, pattern_error && (pattern_err_i.cause == CAUSE_LOOP_DEPTH),
-             clk_i, rst_ni)
-  `TMU_COVER(c_cause_call_depth, pattern_error && (pattern_err_i.cause == CAUSE_CALL_DEPTH),
-             clk_i, rst_ni)
+  `TMU_COVER(c_cause_loop_depth, pattern_error && (pattern_err_i.cause == CAUSE_LOOP_DEPTH), clk_i,
+             rst_ni)
+  `TMU_COVER(c_cause_call_depth, pattern_error && (pattern_err_i.cause == CAUSE_CALL_DEPTH), clk_i,
+             rst_ni)
   `TMU_COVER(c_cause_match_nested, pattern_error && (pattern_err_i.cause == CAUSE_MATCH_NESTED),
              clk_i, rst_ni)
   `TMU_COVER(c_cause_end_in_match, pattern_error && (pattern_err_i.cause == CAUSE_END_IN_MATCH),
              clk_i, rst_ni)
   `TMU_COVER(c_cause_endloop, pattern_error && (pattern_err_i.cause == CAUSE_ENDLOOP), clk_i,
              rst_ni)
-  `TMU_COVER(c_cause_return, pattern_error && (pattern_err_i.cause == CAUSE_RETURN), clk_i,
-             rst_ni)
+  `TMU_COVER(c_cause_return, pattern_error && (pattern_err_i.cause == CAUSE_RETURN), clk_i, rst_ni)
   `TMU_COVER(c_cause_endmatch, pattern_error && (pattern_err_i.cause == CAUSE_ENDMATCH), clk_i,
              rst_ni)
 
