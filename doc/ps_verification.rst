@@ -1201,7 +1201,8 @@ following table on a shared 8-core machine at a load of about 40.
      - the package, the shared FIFO, the top level, and 2 lines of the
        register file
    * - run time
-     - 1 min 31 s, 61 cases (one a known issue) and 1 unit test
+     - 2 min 33 s from an empty build folder, 61 cases (one a known issue)
+       and 1 unit test
 
 The point not met is the wrap of the 40-bit vector number. It needs 2^40
 vectors, about 1.1 * 10^12 clocks, far beyond what a simulation can run, so
