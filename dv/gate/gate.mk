@@ -126,3 +126,54 @@ gate-reset-tg:
 	set -o pipefail; timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_TG_BUILD)/reset.vvp | tee $(GATE_TG_BUILD)/reset.log || \
 		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
 	grep -q '^gate-reset-tg: PASS' $(GATE_TG_BUILD)/reset.log || { echo "FAIL: no pass line in $(GATE_TG_BUILD)/reset.log"; exit 1; }
+
+# ============================================================================
+# Pattern sequencer netlist of make synth-ps
+# ============================================================================
+GATE_PS_BUILD      := $(BUILD)/gate_ps
+GATE_PS_NETLIST     = $(PS_SYN_BUILD)/results/asap7/ps/base/1_2_yosys.v
+GATE_PS_MACROS     := dv/gate/fakeram7_256x256.sv dv/gate/fakeram7_256x32.sv
+GATE_PS_CASE       := ps_match_timeout
+GATE_PS_TIMEOUT    ?= 3600
+
+GATE_PS_NEED_NETLIST = \
+	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FAIL: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }; \
+	test -s $(GATE_PS_NETLIST) || { echo "FAIL: no netlist at $(GATE_PS_NETLIST), run make synth-ps first"; exit 1; }; \
+	grep -q '^module tmu_ps_top(' $(GATE_PS_NETLIST) || { echo "FAIL: no module tmu_ps_top in $(GATE_PS_NETLIST)"; exit 1; }
+
+.PHONY: gate-ps gate-sim-ps gate-reset-ps
+gate-ps: gate-sim-ps gate-reset-ps
+
+# ----------------------------------------------------------------------------
+# Case through the sequencer testbench on the netlist, Verilator
+# ----------------------------------------------------------------------------
+# Both instances of the testbench are the netlist's tmu_ps_top, which has no
+# parameters. Flops and known issues are handled as for gate-sim-tg.
+gate-sim-ps: gate-flops
+	@$(GATE_PS_NEED_NETLIST)
+	mkdir -p $(GATE_PS_BUILD)
+	{ echo "+incdir+rtl/pkg"; echo "rtl/ps/tmu_ps_pkg.sv"; \
+	  ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v | grep -v _SEQ_; \
+	  echo $(GATE_FLOPS) $(GATE_PS_MACROS) | tr ' ' '\n'; echo $(GATE_PS_NETLIST); } > $(GATE_PS_BUILD)/gate.f
+	VERILATOR=$(VERILATOR) $(PYTHON) dv/ps/run_cases.py --build $(GATE_PS_BUILD) --rtl $(GATE_PS_BUILD)/gate.f \
+		--build-jobs $(GATE_SIM_JOBS) --vflags='-Wno-SPECIFYIGN' --seed $(SEED) --timeout $(GATE_PS_TIMEOUT) \
+		--known /dev/null -j 1 $(GATE_PS_CASE)
+	@awk '$$1 ~ /^(apb|vec|res|port|irq)$$/ { count[$$1]++ } $$1 == "apb" && $$5 ~ /^0x4/ { capture++ } \
+	  $$1 == "end" { cycles = $$2 } \
+	  END { printf "gate-sim-ps: %s checked over %d cycles: %d apb (%d capture memory), %d vec, %d res, %d port, %d irq\n", \
+	        "$(GATE_PS_CASE)", cycles, count["apb"], capture, count["vec"], count["res"], count["port"], count["irq"] }' \
+	  $(GATE_PS_BUILD)/cases/$(GATE_PS_CASE).log
+
+# ----------------------------------------------------------------------------
+# Sequencer reset from unknown state, Icarus
+# ----------------------------------------------------------------------------
+gate-reset-ps:
+	@$(GATE_PS_NEED_NETLIST)
+	mkdir -p $(GATE_PS_BUILD)
+	$(ICARUS) -g2012 -s tb_gate_reset_ps -I rtl/pkg -o $(GATE_PS_BUILD)/reset.vvp rtl/ps/tmu_ps_pkg.sv \
+		dv/gate/tb_gate_reset_ps.sv $(GATE_PS_MACROS) $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v \
+		$(GATE_PS_NETLIST) > $(GATE_PS_BUILD)/reset.build.log 2>&1 || \
+		{ tail -20 $(GATE_PS_BUILD)/reset.build.log; echo "FAIL: Icarus build, see $(GATE_PS_BUILD)/reset.build.log"; exit 1; }
+	set -o pipefail; timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_PS_BUILD)/reset.vvp | tee $(GATE_PS_BUILD)/reset.log || \
+		{ echo "FAIL: simulation ended with an error or a time-out"; exit 1; }
+	grep -q '^gate-reset-ps: PASS' $(GATE_PS_BUILD)/reset.log || { echo "FAIL: no pass line in $(GATE_PS_BUILD)/reset.log"; exit 1; }
