@@ -1065,3 +1065,119 @@ the design faults in the following table, both since fixed.
 
 Not run: the wrap of the 40-bit vector number, the saturation of FAIL_COUNT,
 and coverage, formal and mutant runs of the sequencer.
+
+12. Gate-Level Checks
+=====================
+
+Two checks run on the netlist that ``make synth-ps`` writes
+(``build/syn_ps/results/asap7/ps/base/1_2_yosys.v``). ``make gate-ps`` runs
+both, and neither runs synthesis. The netlist is flat and holds one module,
+``tmu_ps_top``, with the same port list as the RTL. The standard cells are
+simulated as for the timing generator, with the RVT models and ``empty.v`` of
+the ASAP7 platform's ``verilog/stdcell`` folder. The netlist contains the two
+flop cells that ``dv/gate`` has two-state models of (``DFFHQx4_ASAP7_75t_R``
+and ``DFFASRHQNx1_ASAP7_75t_R``), four ``fakeram7_256x256`` macros of the
+pattern memory and two ``fakeram7_256x32`` macros of the capture memory. The
+macros use the models of ``dv/gate``.
+
+A target fails when ``FLOW_HOME`` does not hold the ASAP7 platform, when the
+netlist is missing, empty or holds no module ``tmu_ps_top``, when Icarus or
+Verilator is missing or the simulator does not build, and when the
+simulation ends with an error or runs past its time limit.
+
+12.1 Case on the Netlist
+------------------------
+
+``make gate-sim-ps`` runs the case ``ps_match_timeout`` (section 7.2)
+through the testbench of section 2 with ``run_cases.py``. The case runs match
+loops of four iterations that never pass, with and without STOP_ON_FAIL. The
+timeouts and a failing vector ahead of a match are counted and captured, and
+every run ends with reads of the status registers, the counters and the
+first eight words of the capture memory. The model compares the words of
+entries that were written and leaves those of entries never written free.
+
+The simulator is built from the file list ``build/gate_ps/gate.f`` in place
+of ``rtl/ps.f``. The list holds the package ``tmu_ps_pkg``, the
+combinational cell models, the two-state flop models and macro models of
+``dv/gate`` and the netlist. Both instances of the testbench are the
+netlist's ``tmu_ps_top``, which has no parameters. The platform's sequential
+cell file is left out for speed, so a netlist with any other sequential cell
+does not build, and ``make gate-flops`` runs first to compare the flop models
+with the platform's cells. The netlist has no assertions, so the case passes
+on the testbench's own checks, ``check_tg.py`` and the reference model's
+agreement with every logged output. The list of known issues is not read.
+After a pass the target prints the number of cycles and of log lines of each
+kind that the checker compared. The simulation and the check are each
+allowed ``GATE_PS_TIMEOUT`` seconds (3,600 by default).
+
+12.2 Reset from Unknown State
+-----------------------------
+
+``make gate-reset-ps`` simulates the netlist in Icarus with the platform's
+cell models, its flops included, so every flop and macro word starts
+unknown. The testbench ``dv/gate/tb_gate_reset_ps.sv`` drives ``clk_i`` at
+360 MHz. ``rst_ni`` is low from time 0 and rises at 8T + T/3. The APB, the
+result stream, ``vec_ready_i``, the decision inputs and ``stop_i`` are held
+at zero.
+
+The outputs in the following table are sampled at 15T/16 of every cycle from
+the first clock edge, which gives 7 cycles in reset and 257 cycles from the
+release. A bit that is X or Z in any of these cycles fails the check, and
+the log names it with its first cycle and the number of cycles in which it
+was unknown. ``prdata_o`` is data, and ``vec_data_o`` is defined only while
+``vec_valid_o`` is high, so neither is checked.
+
+.. list-table:: Control outputs checked after a reset from X
+   :header-rows: 1
+
+   * - Output
+     - Bits
+   * - ``pready_o``, ``pslverr_o``
+     - 2
+   * - ``vec_valid_o``
+     - 1
+   * - ``verdict_ready_o``, ``verdict_pass_o``
+     - 2
+   * - ``stop_req_o``
+     - 1
+   * - ``irq_o``
+     - 1
+   * - total
+     - 7
+
+The run passes only on a log line that starts with ``gate-reset-ps: PASS``.
+It is allowed ``GATE_RESET_TIMEOUT`` seconds (1,800 by default). With
+``rst_ni`` held high from time 0 instead, the same testbench leaves six of
+the seven bits unknown in every cycle, which shows that the simulation does
+start the netlist from unknown values.
+
+12.3 Results
+------------
+
+The results in the following table were taken on the netlist of 18,168 cells
+and six macros that ``make synth-ps`` wrote from this tree in 4.6 min. The
+run times were measured at a load of about 40 on a shared 8-core machine.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time
+   * - ``gate-flops``
+     - pass, 20,000 steps with no difference
+     - under 1 s
+   * - ``gate-sim-ps``
+     - pass, 426 APB accesses (24 of them to the capture memory), 377
+       vectors, 377 results, 18 vector port and 8 interrupt values, as
+       predicted by the model over 3,099 cycles
+     - 3.9 min to build with ``GATE_SIM_JOBS=2``, and 0.25 s to simulate
+   * - ``gate-reset-ps``
+     - pass, all 7 control output bits known in 7 cycles in reset and 257
+       from the release
+     - 15 s, Icarus build included
+
+The log of ``gate-sim-ps`` is the same as that of the RTL run of
+``ps_match_timeout`` with ``SEED`` 1, line for line, except for the 12 reads
+of capture entries that were never written, which return the random initial
+contents of the memory.

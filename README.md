@@ -326,4 +326,6 @@ scripts), with Python 3 and NumPy.
 | `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
 | `make gate-sim-tg` | the timing generator case `tg_gate` on the netlist of `make synth-tg`, through its testbench |
 | `make gate-reset-tg` | the netlist of `make synth-tg` from unknown state in Icarus, control outputs known after reset |
+| `make gate-sim-ps` | the sequencer case `ps_match_timeout` on the netlist of `make synth-ps`, through its testbench |
+| `make gate-reset-ps` | the netlist of `make synth-ps` from unknown state in Icarus, control outputs known after reset |
 
