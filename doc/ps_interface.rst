@@ -313,9 +313,11 @@ The fetch unit detects the error when it decodes the line and marks the line
 in the line queue. Fetching ends there. The line sends no vector. When the
 emitter reaches it, every vector of the lines before it has been sent,
 including all their repeats, and an END pad (section 5.3) is sent in its
-place as the last vector of the run. ERR_INFO records code 1 with the cause
-and the line address, ERR_VECTOR holds the END pad's vector number, and the
-run ends normally after the END pad's result. A stop taken before the emitter
+place as the last vector of the run. The error is reported when the END pad
+is loaded into the output register, whether or not the port takes it before
+the run ends. ERR_INFO records code 1 with the cause and the line address,
+ERR_VECTOR holds the END pad's vector number, and the run ends normally after
+the END pad's result. A stop taken before the emitter
 reaches the line replaces it (section 6.4) and no pattern error is recorded.
 
 5. Vectors
@@ -691,7 +693,8 @@ The errors are listed in the following table.
    * - 1
      - pattern
      - 0 to 7 (section 4.3)
-     - the fetch decode of the line, recorded when the emitter reaches it
+     - the fetch decode of the line, reported when the emitter loads its END
+       pad
      - the line is not sent, an END pad takes its place, the run ends
        normally after its result
    * - 2
