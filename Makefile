@@ -6,6 +6,7 @@ SHELL        := /bin/bash
 BUILD        ?= build
 RTL_F        := rtl/tmu.f
 TG_F         := rtl/tg.f
+PS_F         := rtl/ps.f
 RTL_SRCS     := $(shell grep -v '^+' $(RTL_F))
 VERILATOR    ?= verilator
 PYTHON       ?= python3
@@ -17,7 +18,7 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test unit top formal mutants mutants-tg clean
+.PHONY: all ci lint elab test unit top formal mutants mutants-tg mutants-ps clean
 all: lint elab test
 
 # ----------------------------------------------------------------------------
@@ -46,9 +47,15 @@ TMU_UNIT_TESTS := $(UNIT_TESTS)
 -include dv/gate/gate.mk
 -include dv/tg/tg.mk
 -include dv/tg/unit/*/unit.mk
+-include dv/ps/unit/*/unit.mk
 -include dv/tg/coverage/coverage.mk
 -include dv/tg/formal/formal.mk
+-include dv/ps/formal/formal.mk
 -include dv/tg/mutants/mutants.mk
+-include dv/ps/ps.mk
+-include dv/ps/system/system.mk
+-include dv/ps/coverage/coverage.mk
+-include dv/ps/mutants/mutants.mk
 
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
@@ -84,12 +91,14 @@ lint-tmu:
 
 lint-tg:
 	bash scripts/lint.sh $(TG_F) $(BUILD)/lint_tg tmu_tg_top
+	bash scripts/lint.sh $(PS_F) $(BUILD)/lint_ps tmu_ps_top
 
 elab-tmu:
 	bash scripts/elab.sh $(RTL_F) $(BUILD)/elab
 
 elab-tg:
 	bash scripts/elab.sh $(TG_F) $(BUILD)/elab_tg tmu_tg_top
+	bash scripts/elab.sh $(PS_F) $(BUILD)/elab_ps tmu_ps_top
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
@@ -105,6 +114,10 @@ mutants:
 mutants-tg:
 	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --timeout $(MUTANT_TIMEOUT_S) --table-dir dv/tg/mutants \
 	    --list $(TG_F) --top tmu_tg_top --work $(BUILD)/mutants_tg --eqy-jobs 2 --eqy-sat 30 --baseline
+
+mutants-ps:
+	$(PYTHON) scripts/mutants_run.py -j $(JOBS) --table-dir dv/ps/mutants --list $(PS_F) \
+	    --top tmu_ps_top --work $(BUILD)/mutants_ps --eqy-jobs 2 --eqy-sat 30 --timeout 2400 --baseline
 
 clean:
 	rm -rf $(BUILD)
@@ -151,6 +164,42 @@ synth-tg:
 	STA_SDC=$(abspath syn/tg.sdc) STA_REPORTS=$(TG_SYN_BUILD)/sta \
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(TG_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(TG_SYN_BUILD) --top tmu_tg_top --nickname tg
+
+# Pattern sequencer, the same flow and timing script on its own configuration
+PS_SYN_BUILD := $(abspath $(BUILD))/syn_ps
+PS_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
+                WORK_HOME=$(PS_SYN_BUILD) TMU_SRC=$(PS_SYN_BUILD)/src
+
+.PHONY: synth-ps
+synth-ps:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(PS_SYN_BUILD)
+	mkdir -p $(PS_SYN_BUILD)/src $(PS_SYN_BUILD)/sta
+	cp -r rtl $(PS_SYN_BUILD)/src/
+	TMPDIR=/tmp $(PS_SYN_FLOW) synth
+	set -o pipefail; \
+	WC_LIB_FILES="$$($(PS_SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(PS_SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	STA_NETLIST=$(PS_SYN_BUILD)/results/asap7/ps/base/1_2_yosys.v STA_TOP=tmu_ps_top \
+	STA_SDC=$(abspath syn/ps.sdc) STA_REPORTS=$(PS_SYN_BUILD)/sta \
+	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(PS_SYN_BUILD)/sta.log
+	$(PYTHON) scripts/synth_report.py $(PS_SYN_BUILD) --top tmu_ps_top --nickname ps
+
+# Layout of the whole pattern sequencer
+PS_PNR_HOME  ?= $(abspath $(BUILD))/pnr_ps
+
+.PHONY: pnr-ps
+pnr-ps:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(PS_PNR_HOME)/tmu_ps_top
+	mkdir -p $(PS_PNR_HOME)/tmu_ps_top/src
+	cp -r rtl $(PS_PNR_HOME)/tmu_ps_top/src/
+	git log -1 --format='%H %s' > $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
+	git status --porcelain -- rtl >> $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
+	  WORK_HOME=$(PS_PNR_HOME)/tmu_ps_top TMU_SRC=$(PS_PNR_HOME)/tmu_ps_top/src finish \
+	  > $(PS_PNR_HOME)/tmu_ps_top/flow.log 2>&1 || { echo "FAIL: flow stopped, see $(PS_PNR_HOME)/tmu_ps_top/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(PS_PNR_HOME) tmu_ps_top
 
 # Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
 TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
