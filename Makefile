@@ -18,7 +18,7 @@ VSIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 --x-assign unique --x-initial unique -Irtl/pkg -O2
 VSIM_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test unit top formal mutants mutants-tg mutants-ps clean
+.PHONY: all ci lint elab test unit top formal mutants mutants-tg mutants-ps test-ps-rest clean
 all: lint elab test
 
 # ----------------------------------------------------------------------------
@@ -28,11 +28,13 @@ all: lint elab test
 # make targets, each with a weight for its share of the cores. The coverage
 # target of a block runs its unit tests and top-level cases, so make ci runs
 # them there and not a second time. CI_TESTS lists those tests.
-LINT_TARGETS := lint-tmu lint-tg
-ELAB_TARGETS := elab-tmu elab-tg
+LINT_TARGETS := lint-tmu lint-tg lint-ps
+ELAB_TARGETS := elab-tmu elab-tg elab-ps
 CI_TMU       := coverage:3 mutants:3
 CI_TG        := coverage-tg:1 mutants-tg:5
-CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS)
+CI_PS        := coverage-ps:1 mutants-ps:3 test-ps-rest:1
+CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS) \
+                test-ps $(PS_COV_UNIT_TESTS) $(PS_REST_TESTS)
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests register themselves in these fragments
@@ -57,6 +59,14 @@ TMU_UNIT_TESTS := $(UNIT_TESTS)
 -include dv/ps/coverage/coverage.mk
 -include dv/ps/mutants/mutants.mk
 
+# The pattern sequencer's cases, its system test with the timing generator,
+# and the random runs of its proof harnesses, which its coverage leaves out
+TOP_TESTS     += test-ps test-ps-tg
+PS_REST_TESTS  = test-ps-tg $(filter test-ps-%-formal,$(UNIT_TESTS))
+
+test-ps-rest:
+	$(MAKE) --no-print-directory $(PS_REST_TESTS)
+
 unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
 test: unit top
@@ -72,7 +82,7 @@ formal:
 # Every step runs in its own build folder with JOBS set to its share of
 # nproc. A weight of 0 gives a short step one job. A test of make test that
 # no coverage target runs would be left out, so it stops the run.
-CI_STEPS   := lint:0 elab:0 formal:2 $(CI_TMU) $(CI_TG)
+CI_STEPS   := lint:0 elab:0 formal:2 $(CI_TMU) $(CI_TG) $(CI_PS)
 CI_MISSING  = $(filter-out $(CI_TESTS),$(UNIT_TESTS) $(TOP_TESTS))
 
 ci:
@@ -91,6 +101,8 @@ lint-tmu:
 
 lint-tg:
 	bash scripts/lint.sh $(TG_F) $(BUILD)/lint_tg tmu_tg_top
+
+lint-ps:
 	bash scripts/lint.sh $(PS_F) $(BUILD)/lint_ps tmu_ps_top
 
 elab-tmu:
@@ -98,6 +110,8 @@ elab-tmu:
 
 elab-tg:
 	bash scripts/elab.sh $(TG_F) $(BUILD)/elab_tg tmu_tg_top
+
+elab-ps:
 	bash scripts/elab.sh $(PS_F) $(BUILD)/elab_ps tmu_ps_top
 
 # ----------------------------------------------------------------------------
