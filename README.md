@@ -307,17 +307,112 @@ corrupts data or hangs the block.
   issue, so the pulse always comes first. The proof of the issue loop covers
   that wait.
 
+## Pattern sequencer
+
+### Block diagram
+
+```
+   APB4                  vectors to the          results from the   decision, stop
+     |                   timing generator        timing generator   in; verdict,
+     |                         ^                       |            stop request out
++----v-----------+     +-------+--------+  entries  +---v----------------+---+
+| tmu_ps_regs    |     | tmu_ps_emit    |---------->| tmu_ps_track           |
+| control, error |     | repeats, pads, |           | 64 in-flight entries,  |
+| record, counts,|     | END pads,      |<----------| result checks, match   |
+| irq            |     | output register|  stop     | verdicts, decisions,   |
++--+----------+--+     +-------^--------+           | stop                   |
+   |          |                | lines              +---+--------------+-----+
+   | capture  | pattern+-------+--------+  decisions    |              | fails
+   | reads    +------->| tmu_ps_fetch   |<--------------+              |
+   |                   | 4 x 256 x 256  |                              |
+   |                   | RAM, segment   |       +----------------+     |
+   |                   | decode, stacks,|       | tmu_ps_capture |<----+
+   +------------------------------------------->| counts, 256 x  |
+                       +----------------+       | 64 capture RAM |
+                                                +----------------+
+```
+
+The pattern memory holds 4,096 lines of 64 bits, four to a 256-bit word. The
+fetch unit reads one word per clock and passes the segment of lines that ends
+at the first control operation to the line queue, so every operation,
+including one-line loop and subroutine bodies, keeps the rate of one vector
+per clock. Results come back from the timing generator in vector order and
+are paired with the tracker's entries.
+
+### Features
+
+- 4,096 program lines of a vector word (eight 3-bit pin codes, a timing set
+  and TRIG), a repeat count of 1 to 4,096 and one control operation: NEXT,
+  LOOP, ENDLOOP, JUMP, CALL, RETURN, MATCH, ENDMATCH and END
+- One vector per clock from the first vector to END through every operation,
+  with 4 nested loops, 4 nested calls and one match loop of up to 65,536
+  iterations
+- Pattern errors detected in program order, with an END pad in place of the
+  erroneous line after every earlier vector has been sent
+- Match loops decided from the pass/fail results of each iteration, in local
+  mode or in sync mode across the instances of a chip, with pads from the
+  iteration end until the decision, and the next line 4 clocks after it
+- 64-entry in-flight tracker with sequence, last-flag and error checks of
+  every result, and stop on fail across instances
+- Fail capture of 256 entries of 64 bits (vector number, line, fail mask,
+  kind), a saturating 32-bit fail count and 16-bit counts per pin, match
+  timeouts captured as fails, and an overflow flag
+- 40-bit vector numbers with a sticky wrap flag, sticky error record with
+  line address and vector number, and a level interrupt
+
+### Measured results
+
+Every figure below was measured by the make target named beside it, on the
+RTL of this tree.
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| one vector per clock from the first vector to END into an always-ready port, random programs | no cycle without a vector | 0 cycles without a vector in 35,754 cycles (35,722 vectors) | `make target-ps-rate` |
+| decision to the first vector of the chosen line | 4 clocks at most | 4 clocks, over 241 decisions | `make target-ps-latency` |
+| one result per clock, every result failing | every fail counted, the first 256 captured bit-exact | 69,651 of 69,651 counted, 256 entries bit-exact | `make target-ps-fail` |
+| 100 failing match iterations at P = T behind the timing generator model | no underrun, no cycle without a vector | no underrun, no cycle without a vector | `make test-ps PS_CASES=ps_review_1` |
+| top-level cases against the reference model | | PS_CASES_FIG | `make test-ps` |
+| fetch unit against an independent next-line model, random programs | no bubble | 2,032 programs, 165,290 lines, 0 bubbles | `make test-ps-fetch` |
+| with the timing generator: match on a device status pin, captured fails, `trig_o` in the t0 cycle of every TRIG vector | passes | 2 of 2 cases pass | `make test-ps-tg` |
+| proofs of tracker pairing, occupancy and decisions, and of the fetch delivering a line per clock | | 2 of 2 pass, unbounded (k-induction) | `make formal` (`formal-ps-*`) |
+| line and branch coverage, cover points | 90%, every point | 99.7% of lines, 98.9% of branches, 33 of 33 points | `make coverage-ps` |
+| mutants killed or proved equivalent | 30 | 30 (25 killed, 3 proved equal by eqy, 2 waived with reasons) | `make mutants-ps` |
+| cells after synthesis | | 18,168 and 6 macros, 14,083 um^2 | `make synth-ps` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +580.4 ps and +839.5 ps (register to register +1,841.8 ps and +2,206.3 ps) | `make synth-ps` |
+| case `ps_match_timeout` on the synthesized netlist | passes | passes, 3,099 cycles, 377 vectors and results checked | `make gate-sim-ps` |
+| control outputs known after a reset from X | every bit | 7 of 7 bits | `make gate-reset-ps` |
+
+### Known issues
+
+- The wrap of the 40-bit vector number needs 2^40 vectors, about 1.1·10^12
+  clocks, and is not reached in simulation, so the wrap logic and STATUS.WRAP
+  are not verified by simulation, and the wrap is not a cover point. The
+  saturation of FAIL_COUNT (2^32 - 1 fails) is not reached either.
+- `ps_pad_tg_error` fails against the reference model: when a timing
+  generator error ends a run while a pattern error's END pad is loaded but
+  not yet taken, the design reports the pattern error as the specification
+  says (section 4.3), and the model reports it only once the pad is taken.
+  The model is to be corrected.
+- The tracker never fills behind the timing generator (at most 48 entries
+  seen against 63), so its full flag and the emitter's hold are covered by
+  the tracker proof and not by a top-level case, and so are a decision and a
+  stop taken in one cycle.
+PS_LAYOUT_KNOWN
+
 ## Documents
 
 | Document | Content |
 | --- | --- |
 | `doc/interface.rst` | measurement unit: ports, registers, job descriptor, edge sequence, records, errors |
-| `doc/design_review.rst` | review findings of both blocks, fixes and the tests that cover them |
+| `doc/design_review.rst` | review findings of the three blocks, fixes and the tests that cover them |
 | `doc/verification.rst` | measurement unit: test plan, reference model, testbench, cases |
 | `sw/tmu_regs.h` | register header for software |
 | `doc/tg_interface.rst` | timing generator: ports, registers, time arithmetic, events, results, errors, calibration |
 | `doc/tg_verification.rst` | timing generator: reference model, testbench, cases, targets, coverage |
 | `sw/tmu_tg_regs.h` | timing generator register header for software |
+| `doc/ps_interface.rst` | pattern sequencer: ports, program lines, operations, vectors, results, match loops, fail capture, registers |
+| `doc/ps_verification.rst` | pattern sequencer: testbench, reference model, cases, targets, proofs, coverage, mutants |
+| `sw/tmu_ps_regs.h` | pattern sequencer register header for software |
 
 ## Running
 
@@ -327,11 +422,20 @@ scripts), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `test`, `mutants` and `mutants-tg` |
-| `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` and `rtl/tg.f` |
+| `make ci` | the test command: `lint`, `elab` and `formal`, then the coverage and mutant runs of each block and the pattern sequencer's system test and proof-harness runs, side by side (`scripts/ci.sh`), each with its own build folder and log under `build/ci`. The coverage runs run every unit test and top-level case of `make test` once |
+| `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/tmu.f`, `rtl/tg.f` and `rtl/ps.f` |
 | `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
-| `make test` | unit tests and every top-level case of both blocks against their reference models |
+| `make test` | unit tests and every top-level case of the three blocks against their reference models |
 | `make test-tg` | the timing generator's top-level cases (`TG_CASES=` names a subset) |
+| `make test-ps` | the pattern sequencer's top-level cases (`PS_CASES=` names a subset) |
+| `make test-ps-tg` | the pattern sequencer in front of `tmu_tg_top` with its macro and device models |
+| `make target-ps-rate`, `target-ps-latency`, `target-ps-fail` | the pattern sequencer's rate, decision latency and fail capture targets |
+| `make synth-ps` | synthesis of `tmu_ps_top` on ASAP7 and timing at both corners |
+| `make pnr-ps` | layout of the whole pattern sequencer |
+| `make coverage-ps`, `make mutants-ps` | coverage and mutants of the pattern sequencer |
+| `make gate-sim-ps`, `make gate-reset-ps` | the case `ps_match_timeout` on the netlist of `make synth-ps`, and that netlist from unknown state |
+| `make pnr-tg-block` | the whole timing generator through the flow to global route, with the slack of the abort |
+| `make pnr-tg-block-place`, `make pnr-tg-block-resume` | the same report from placement parasitics, and the continuation of a stopped block run |
 | `make target-tg-rate`, `target-tg-events`, `target-tg-cal` | the timing generator's rate, event and calibration targets |
 | `make synth-tg` | synthesis of `tmu_tg_top` on ASAP7 and timing at both corners |
 | `make pnr-tg-<unit>` | layout of one timing generator unit, for example `make pnr-tg-tmu_tg_pin` |
