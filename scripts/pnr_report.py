@@ -130,7 +130,7 @@ def check_grt(run, name="5_grt_corners.rpt"):
             parts[name] = []
         elif name is not None and line.strip():
             parts[name].append(line.strip())
-    expected = [f"corner {corner}" for corner in CORNERS] + ["abort net", "end"] + \
+    expected = [f"corner {corner}" for corner in CORNERS] + ["abort sources", "end"] + \
         [f"path abort, {corner} {delay}" for corner in CORNERS for delay in ("max", "min")]
     for name in expected:
         if name not in parts:
@@ -146,7 +146,7 @@ def check_grt(run, name="5_grt_corners.rpt"):
               f"failing {found['setup_fail']:.0f} setup, {found['hold_fail']:.0f} hold")
         misses += [f"{corner} {kind}" for kind in ("setup", "hold")
                    if negative(found[f"{kind}_ws"]) or found[f"{kind}_fail"] > 0]
-    print(" ".join(parts["abort net"]))
+    print("abort sources: " + " ".join(parts["abort sources"]))
     for corner in CORNERS:
         for delay in ("max", "min"):
             name = f"path abort, {corner} {delay}"

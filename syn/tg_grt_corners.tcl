@@ -47,28 +47,25 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 # Run abort
 # ----------------------------------------------------------------------------
-# The abort is the net named abort with the most loads, wherever synthesis
-# left its name in the flattened netlist.
-set abort_net  ""
-set abort_pins 0
-foreach net [get_nets -hierarchical *abort*] {
-  set count [llength [get_pins -quiet -of_objects $net]]
-  if {$count > $abort_pins} {
-    set abort_net  $net
-    set abort_pins $count
+# Synthesis merges the abort into the clear and enable logic of every unit,
+# so no single net keeps its loads. Its paths are those from the valid flops
+# of the registered error reports that the abort ORs, of which the ABORT
+# command's and the reorder buffer's are named here.
+set abort_sources {}
+foreach cell [get_cells -hierarchical *] {
+  set name [get_full_name $cell]
+  if {[string match {*abort_err_o\[46\]*} $name] || [string match {*rob_err_o\[46\]*} $name]} {
+    lappend abort_sources $cell
   }
 }
 
-grt_line "==== abort net"
-if {$abort_net eq ""} {
-  grt_line "net none"
-} else {
-  grt_line "net [get_full_name $abort_net]"
-  grt_line "pins $abort_pins"
+grt_line "==== abort sources"
+grt_line "count [llength $abort_sources]"
+if {[llength $abort_sources] > 0} {
   foreach corner $::env(CORNERS) {
     foreach delay {max min} {
       grt_line "==== path abort, $corner $delay"
-      report_checks -scenes $corner -path_delay $delay -through $abort_net -digits 1 \
+      report_checks -scenes $corner -path_delay $delay -from $abort_sources -digits 1 \
         -fields {fanout cap slew} -no_line_splits >> $grt_path
     }
   }
