@@ -32,7 +32,7 @@ LINT_TARGETS := lint-tmu lint-tg lint-ps
 ELAB_TARGETS := elab-tmu elab-tg elab-ps
 CI_TMU       := coverage:3 mutants:3
 CI_TG        := coverage-tg:1 mutants-tg:5
-CI_PS        := coverage-ps:1 mutants-ps:3 test-ps-rest:1
+CI_PS        := coverage-ps:2 mutants-ps:3 test-ps-rest:1
 CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS) \
                 test-ps $(PS_COV_UNIT_TESTS) $(PS_REST_TESTS)
 

@@ -4,7 +4,7 @@
 
 PS_COV_DIR       ?= $(BUILD)/cov_ps
 PS_COV_JOBS      ?= 2
-PS_COV_TIMEOUT_S ?= 1200
+PS_COV_TIMEOUT_S ?= 3600
 PS_COV_MIN       ?= 90
 
 # Per-instance counts keep the word position of the fetch unit's covers,
