@@ -75,10 +75,12 @@ testbench models it.
 
 ### Release 1.0
 
-This tree holds release 1.0 of the time-measurement unit. Every feature above is in the RTL and
-tested at the top level, `make ci` passes, every unit of `tmu_top` passes its
-layout run of `make pnr` (`make pnr-<unit>`) at 360 MHz at both corners, and
-the netlist of `make synth` passes `make gate-sim` and `make gate-reset`.
+This tree holds release 1.0 of the time-measurement unit with one later
+change, the bound on the wait of a calibration record. Every feature above is
+in the RTL and tested at the top level, `make ci` passes, every unit of
+`tmu_top` passes its layout run of `make pnr` (`make pnr-<unit>`) at 360 MHz
+at both corners, and the netlist of `make synth` passes `make gate-sim` and
+`make gate-reset`, on the RTL that the known issues below name.
 The known issues at the end remain. None of them loses or corrupts data or
 hangs the block.
 
@@ -93,6 +95,7 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | --- | --- | --- | --- |
 | largest calibrated bin-center error | 1.5 ps | 0.021 ps | `make target-cal` |
 | calibration time with reports on | 2^23 + 1,000 clocks | 2^23 + 800 clocks | `make target-cal` |
+| beats of other records accepted while a calibration record waits, results at the full rate and TREADY high one clock in 8 to 12 | 89 (interface specification, section 11.1) | 32 to 52 | `make test` (`cal_record_backpressure`) |
 | RMS interval error, 10,000 intervals of 0 to 10 us | 10 ps | 7.602 ps | `make target-rms` |
 | coarse count of 2^24 - 1 clocks | exact | exact (32 ps total error on the linear table) | `make target-coarse` |
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
@@ -100,7 +103,7 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
 | cells after synthesis | | 116,711 and 9 macros, 19,425 um^2 | `make synth` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
-| top-level cases against the reference model | | 118 of 118 pass | `make test` |
+| top-level cases against the reference model | | 120 of 121 pass, the other a listed known issue | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
 | calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
@@ -175,6 +178,17 @@ setup slack is on that window.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
+- A calibration pass ends when its last beat enters the output buffer, not
+  when the stream takes it, so CAL_PASS clears, CAL_DONE rises and the new
+  table is used while up to 32 beats of its record are still held, against
+  section 7.3 of the interface specification (`probe_cal_pass_drain`, a
+  listed known issue). The record itself is sent whole and in order.
+- The synthesis, gate-level and `tmu_stream_out` layout rows above are of
+  the RTL before the bound on the calibration record wait, which changed
+  `tmu_stream_out` and added one constant to the package. Yosys elaborates
+  every other unit of this tree to the same design as in those runs. A new
+  layout of `tmu_stream_out`, a new synthesis and new gate-level runs were
+  started but had not finished when this tree was released.
 
 ## Timing generator
 
@@ -285,23 +299,58 @@ The whole block was also run through the flow by `make pnr-tg-block` to see
 the wires of the top level, above all the abort of a run (the OR of the
 registered error reports, used in the same cycle by about 2,500 loads in the
 eight pin slices, the reorder buffer and the period generator).
-TG_BLOCK_TEXT
+Synthesis merges the abort into the clear and enable logic of every unit,
+so no single net keeps those loads. `syn/tg_grt_corners.tcl` therefore times
+the abort as the paths from the valid flops of two of the error reports that
+it ORs (the ABORT command's and the reorder buffer's) through that logic to
+every endpoint.
+
+The run reached synthesis, floorplan and placement. With the flow's
+timing- and routability-driven global placement it had not converged after
+about 2,000 iterations in more than an hour, so it was continued from its
+floorplan by `make pnr-tg-block-resume`, with placement neither timing- nor
+routability-driven and without the flow's timing repair after placement.
+`make pnr-tg-block-place` timed the placed block (152,300 cells, 8 macros)
+with placement parasitics and ideal clocks:
+
+| Figure | WC | BC |
+| --- | --- | --- |
+| abort paths, setup slack | +688.9 ps | +1,712.3 ps |
+| abort paths, hold slack | +224.2 ps | +85.7 ps |
+| worst setup slack of the block | -594.9 ps (783 endpoints) | +669.8 ps |
+| worst hold slack of the block, before hold repair | -12.2 ps | -11.4 ps |
+
+The abort keeps more than the 300 ps of setup slack below which it would be
+distributed from registered copies, so it is left as it is. The worst
+abort path runs from the ABORT command's report to an event queue of pin 4
+in 2,027 ps.Clock tree synthesis and global route were
+started from the placed block but had not finished when this tree was
+released, so no figure of the block with its clock tree or its global
+routes is given.
 
 ### Release 1.0
 
 This tree holds release 1.0 of the timing generator. Every feature above is
 in the RTL and tested at the top level against the reference model, `make ci`
 passes, every unit of `tmu_tg_top` passes its layout at 360 MHz at both
-corners, and the synthesized netlist passes `make gate-sim-tg` and
-`make gate-reset-tg`. The known issues below remain. None of them loses or
+corners (`tmu_tg_period` on its RTL before the trigger output), the whole
+block has been placed with the abort paths above 300 ps of setup slack, and
+the synthesized netlist passes `make gate-sim-tg` and `make gate-reset-tg`. The known issues below remain. None of them loses or
 corrupts data or hangs the block.
 
 ### Known issues
 
-- The abort of a run reaches about 2,500 loads in the cycle it is formed.
-  TG_ABORT_KNOWN
+- The whole block has been placed, but without the flow's timing repair
+  after placement, and its clock tree and global route have not been run to the end, so its whole-block setup and hold
+  figures are not a sign-off. It misses setup at WC by 594.9 ps on 783
+  endpoints after placement. The paths behind those endpoints were not
+  examined, and every unit passes its own layout with timing repair.
 - The layout of `tmu_tg_period` in the table is of the RTL before the
-  trigger output. TG_PERIOD_KNOWN
+  trigger output, which adds one bit to the input FIFO and a pulse register
+  at the issue. A run of the unit with the trigger was stopped in detailed
+  routing after more than two hours on a loaded machine and has not been
+  repeated. The whole block with the trigger meets setup after synthesis by
+  +650.2 ps.
 - The top-level cases cannot show that a normal run waits for its last
   trigger pulse, because every result leaves at least LEAD cycles after its
   issue, so the pulse always comes first. The proof of the issue loop covers
@@ -397,7 +446,9 @@ RTL of this tree.
   seen against 63), so its full flag and the emitter's hold are covered by
   the tracker proof and not by a top-level case, and so are a decision and a
   stop taken in one cycle.
-PS_LAYOUT_KNOWN
+- The layout of the whole block (`make pnr-ps`, from `syn/ps_config.mk` and
+  `syn/ps.sdc`) was started but had not finished when this tree was
+  released, so the block has synthesis figures only.
 
 ## Documents
 
