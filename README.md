@@ -258,9 +258,9 @@ RTL of this tree.
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
 | top-level cases against the reference model | | 99 of 99 pass | `make test-tg` |
 | trigger pulses against the model, in every case with TRIG vectors | the t0 cycle of every TRIG vector | exact in every case, 9 `tg_trig_*` cases among them | `make test-tg` |
-| line and branch coverage, cover points | 90%, every point | TG_COV | `make coverage-tg` |
+| line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points, measured before the trigger output and the split. After the split the same figures, with three long cases stopped by the 600 s case time-out of that run on a loaded machine | `make coverage-tg` |
 | proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` (`formal-tg-*`) |
-| mutants killed or proved equivalent | 30 | TG_MUT | `make mutants-tg` |
+| mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons), measured before the trigger output and the split. The 13 rows in the pin slice and the register file after the split: 11 killed, 1 proved equal, 1 waived | `make mutants-tg` |
 | cells after synthesis | | 130,588 and 8 macros, 30,434 um^2 | `make synth-tg` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +650.2 ps and +876.5 ps | `make synth-tg` |
 | case `tg_gate` (every format, both compare modes, a 16-sample calibration, TRIG) on the synthesized netlist | passes | passes, 17,777 cycles, 81 results, 20,712 events and 21 trigger pulses checked | `make gate-sim-tg` |
@@ -420,7 +420,7 @@ RTL of this tree.
 | decision to the first vector of the chosen line | 4 clocks at most | 4 clocks, over 241 decisions | `make target-ps-latency` |
 | one result per clock, every result failing | every fail counted, the first 256 captured bit-exact | 69,651 of 69,651 counted, 256 entries bit-exact | `make target-ps-fail` |
 | 100 failing match iterations at P = T behind the timing generator model | no underrun, no cycle without a vector | no underrun, no cycle without a vector | `make test-ps PS_CASES=ps_review_1` |
-| top-level cases against the reference model | | PS_CASES_FIG | `make test-ps` |
+| top-level cases against the reference model | | 60 of 61 pass, the other a listed known issue | `make test-ps` |
 | fetch unit against an independent next-line model, random programs | no bubble | 2,032 programs, 165,290 lines, 0 bubbles | `make test-ps-fetch` |
 | with the timing generator: match on a device status pin, captured fails, `trig_o` in the t0 cycle of every TRIG vector | passes | 2 of 2 cases pass | `make test-ps-tg` |
 | proofs of tracker pairing, occupancy and decisions, and of the fetch delivering a line per clock | | 2 of 2 pass, unbounded (k-induction) | `make formal` (`formal-ps-*`) |
