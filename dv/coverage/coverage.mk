@@ -7,6 +7,9 @@ COV_JOBS       ?= $(shell echo $$((($(JOBS) + 1) / 2)))
 COV_BUILD_JOBS ?= 2
 COV_TOP_JOBS   ?= $(JOBS)
 COV_TIMEOUT_S  ?= 5400
+# A case's own time-out, far above its run time, for a machine loaded by the
+# other CI steps
+COV_CASE_TIMEOUT_S ?= 1800
 COV_MIN        ?= 90
 COV_VFLAGS     := --coverage-line --coverage-user
 
@@ -34,7 +37,7 @@ coverage:
 	  echo "exit $$?"; } > $(COV_DIR)/reps.log 2>&1 & \
 	{ VERILATOR=$(VERILATOR) timeout $(COV_TIMEOUT_S) $(PYTHON) dv/tb/run_cases.py \
 	    -j $(COV_TOP_JOBS) --build-jobs $(COV_BUILD_JOBS) --build $(COV_DIR)/top --seed $(SEED) \
-	    --vflags '$(COV_VFLAGS)' --cov-dir $(COV_DIR)/dat/top; \
+	    --timeout $(COV_CASE_TIMEOUT_S) --vflags '$(COV_VFLAGS)' --cov-dir $(COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(COV_DIR)/top.log 2>&1; \
 	wait; \
 	$(PYTHON) scripts/coverage_report.py $(COV_DIR) --unit-tests '$(TMU_UNIT_TESTS)' --min $(COV_MIN) \

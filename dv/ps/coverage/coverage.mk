@@ -5,6 +5,9 @@
 PS_COV_DIR       ?= $(BUILD)/cov_ps
 PS_COV_JOBS      ?= 2
 PS_COV_TIMEOUT_S ?= 3600
+# A case's own time-out, far above its run time, for a machine loaded by the
+# other CI steps
+PS_COV_CASE_TIMEOUT_S ?= 1800
 PS_COV_MIN       ?= 90
 
 # Per-instance counts keep the word position of the fetch unit's covers,
@@ -47,6 +50,7 @@ coverage-ps:
 	  echo "exit $$?"; } > $(PS_COV_DIR)/unit.log 2>&1 & \
 	{ TMPDIR=/tmp VERILATOR=$(VERILATOR) timeout $(PS_COV_TIMEOUT_S) $(PYTHON) dv/ps/run_cases.py \
 	    -j $(PS_JOBS) --build-jobs $(PS_COV_JOBS) --build $(PS_COV_DIR)/top --seed $(SEED) \
+	    --timeout $(PS_COV_CASE_TIMEOUT_S) \
 	    --rtl $(PS_COV_LIST) --vflags '$(PS_COV_VFLAGS)' --cov-dir $(PS_COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(PS_COV_DIR)/top.log 2>&1; \
 	wait; \

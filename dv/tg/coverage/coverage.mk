@@ -5,6 +5,9 @@
 TG_COV_DIR       ?= $(BUILD)/cov_tg
 TG_COV_JOBS      ?= 2
 TG_COV_TIMEOUT_S ?= 5400
+# A case's own time-out, far above its run time, for a machine loaded by the
+# other CI steps
+TG_COV_CASE_TIMEOUT_S ?= 1800
 TG_COV_MIN       ?= 90
 TG_COV_VFLAGS    := --coverage-line --coverage-user
 
@@ -40,7 +43,7 @@ coverage-tg:
 	  echo "exit $$?"; } > $(TG_COV_DIR)/unit.log 2>&1 & \
 	{ TMPDIR=/tmp VERILATOR=$(VERILATOR) timeout $(TG_COV_TIMEOUT_S) $(PYTHON) dv/tg/run_cases.py \
 	    -j $(TG_JOBS) --build-jobs $(TG_COV_JOBS) --build $(TG_COV_DIR)/top --seed $(SEED) \
-	    --vflags '$(TG_COV_VFLAGS)' --cov-dir $(TG_COV_DIR)/dat/top; \
+	    --timeout $(TG_COV_CASE_TIMEOUT_S) --vflags '$(TG_COV_VFLAGS)' --cov-dir $(TG_COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(TG_COV_DIR)/top.log 2>&1; \
 	wait; \
 	$(TG_COV_REPORT) --unit-tests '$(TG_COV_UNIT_TESTS)' 2>&1 | tee $(TG_COV_DIR)/report.txt; \
