@@ -779,7 +779,7 @@ and the other edge sampled cleanly in both domains. The reference document's
 conditions alone would read the phase-shifted sample of the other edge from its
 fine time, which is wrong whenever that sample was metastable.
 
-S saturates at 2^(COARSE_W+1) - 1. A saturated S or |N| ≥ 2^COARSE_W gives a
+S saturates at 2^(COARSE_W+1) - 1. A saturated S or \|N\| ≥ 2^COARSE_W gives a
 range error. For an edge with a coarse error or a saturated S the slip is taken
 as 0.
 
@@ -804,12 +804,12 @@ differ from the clock count of the captured words.
 The following cases give a range error. I is taken modulo 2^42, and only a
 count that already gives a range error can wrap.
 
-- In modes 0 to 4, |N| ≥ 2^COARSE_W or a saturated span. The interval is still
+- In modes 0 to 4, \|N\| ≥ 2^COARSE_W or a saturated span. The interval is still
   reported.
 - A femtosecond value that does not fit in 48-bit two's complement. It is
   reported as zero. In modes 5 and 6 this applies to the high time and the
   period separately.
-- In modes 5 and 6, |N| ≥ 2^COARSE_W in either interval (line 0 to line 1 and
+- In modes 5 and 6, \|N\| ≥ 2^COARSE_W in either interval (line 0 to line 1 and
   line 0 to line 2), a period of zero or less, a negative high time, or a duty
   cycle or frequency of 2^47 or more. The first payload beat is then zero,
   while the high time and the period keep their computed values.
@@ -851,7 +851,7 @@ The following error codes are defined.
      - job ends, records sent
    * - 3
      - range
-     - saturated span, |N| ≥ 2^COARSE_W, or bad ratio operands
+     - saturated span, \|N\| ≥ 2^COARSE_W, or bad ratio operands
      - measurement left out of statistics, job continues
    * - 4
      - guard

@@ -1,6 +1,6 @@
-==================================================
+===================================================
 Tynset-TMU Timing Generator Interface Specification
-==================================================
+===================================================
 
 1. Function
 ===========
