@@ -29,8 +29,8 @@ all: lint elab test
 # them there and not a second time. CI_TESTS lists those tests.
 LINT_TARGETS := lint-tmu lint-tg
 ELAB_TARGETS := elab-tmu elab-tg
-CI_TMU       := coverage:3 mutants:3
-CI_TG        := coverage-tg:1 mutants-tg:5
+CI_TMU       := coverage:4 mutants:4
+CI_TG        := coverage-tg:3 mutants-tg:7
 CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS)
 
 # ----------------------------------------------------------------------------

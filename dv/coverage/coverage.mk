@@ -7,6 +7,7 @@ COV_JOBS       ?= $(shell echo $$((($(JOBS) + 1) / 2)))
 COV_BUILD_JOBS ?= 2
 COV_TOP_JOBS   ?= $(JOBS)
 COV_TIMEOUT_S  ?= 5400
+COV_CASE_S     ?= 1200
 COV_MIN        ?= 90
 COV_VFLAGS     := --coverage-line --coverage-user
 
@@ -16,7 +17,9 @@ COV_VFLAGS     := --coverage-line --coverage-user
 COV_VSIM_FLAGS  = $(subst -j $(JOBS),-j $(COV_BUILD_JOBS),$(VSIM_FLAGS)) $(COV_VFLAGS)
 COV_VSIM_RUN    = $(VSIM_RUN) +verilator+coverage+file+$(COV_DIR)/dat/unit/$$@.dat
 
-# Each run log ends in 'exit N', the status that the report checks.
+# Each run log ends in 'exit N', the status that the report checks. Coverage
+# makes a simulation three to four times slower, so a case gets four times the
+# time-out of make test.
 .PHONY: coverage
 coverage:
 	rm -rf $(COV_DIR)/dat $(COV_DIR)/annotated $(COV_DIR)/report.txt
@@ -34,7 +37,7 @@ coverage:
 	  echo "exit $$?"; } > $(COV_DIR)/reps.log 2>&1 & \
 	{ VERILATOR=$(VERILATOR) timeout $(COV_TIMEOUT_S) $(PYTHON) dv/tb/run_cases.py \
 	    -j $(COV_TOP_JOBS) --build-jobs $(COV_BUILD_JOBS) --build $(COV_DIR)/top --seed $(SEED) \
-	    --vflags '$(COV_VFLAGS)' --cov-dir $(COV_DIR)/dat/top; \
+	    --timeout $(COV_CASE_S) --vflags '$(COV_VFLAGS)' --cov-dir $(COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(COV_DIR)/top.log 2>&1; \
 	wait; \
 	$(PYTHON) scripts/coverage_report.py $(COV_DIR) --unit-tests '$(TMU_UNIT_TESTS)' --min $(COV_MIN) \

@@ -5,6 +5,7 @@
 TG_COV_DIR       ?= $(BUILD)/cov_tg
 TG_COV_JOBS      ?= 2
 TG_COV_TIMEOUT_S ?= 5400
+TG_COV_CASE_S    ?= 2400
 TG_COV_MIN       ?= 90
 TG_COV_VFLAGS    := --coverage-line --coverage-user
 
@@ -26,6 +27,8 @@ TG_COV_REPORT := $(PYTHON) scripts/coverage_report.py $(TG_COV_DIR) --rtl-list $
 
 # The unit build takes longest, so it starts first and the cases run beside
 # it. Each run log ends in 'exit N', the status that the report checks.
+# Coverage makes a simulation three to four times slower, so a case gets four
+# times the time-out of make test.
 .PHONY: coverage-tg
 coverage-tg:
 	rm -rf $(TG_COV_DIR)/dat $(TG_COV_DIR)/annotated $(TG_COV_DIR)/report.txt
@@ -40,7 +43,7 @@ coverage-tg:
 	  echo "exit $$?"; } > $(TG_COV_DIR)/unit.log 2>&1 & \
 	{ TMPDIR=/tmp VERILATOR=$(VERILATOR) timeout $(TG_COV_TIMEOUT_S) $(PYTHON) dv/tg/run_cases.py \
 	    -j $(TG_JOBS) --build-jobs $(TG_COV_JOBS) --build $(TG_COV_DIR)/top --seed $(SEED) \
-	    --vflags '$(TG_COV_VFLAGS)' --cov-dir $(TG_COV_DIR)/dat/top; \
+	    --timeout $(TG_COV_CASE_S) --vflags '$(TG_COV_VFLAGS)' --cov-dir $(TG_COV_DIR)/dat/top; \
 	  echo "exit $$?"; } > $(TG_COV_DIR)/top.log 2>&1; \
 	wait; \
 	$(TG_COV_REPORT) --unit-tests '$(TG_COV_UNIT_TESTS)' 2>&1 | tee $(TG_COV_DIR)/report.txt; \
