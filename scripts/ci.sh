@@ -5,7 +5,8 @@
 # Arguments: the output folder, then STEP:WEIGHT for each make target. A step
 # gets a share of the cores by its weight, at least one job, and writes
 # OUT/STEP.log with its build folder in OUT/STEP. No more steps run at once
-# than there are cores.
+# than there are cores. CI_CORES and CI_STEP_TIMEOUT (seconds) override nproc
+# and the time-out of a step.
 set -uo pipefail
 
 out=$1

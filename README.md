@@ -302,7 +302,7 @@ scripts), with Python 3 and NumPy.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command: `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `test`, `mutants` and `mutants-tg` |
+| `make ci` | the test command, which runs `lint`, `elab`, `formal`, `coverage`, `coverage-tg`, `mutants` and `mutants-tg` side by side with a log each in `build/ci` and prints one result line a step. The coverage targets run the unit tests and cases of `make test`. |
 | `make lint` | Verilator `-Wall` and slang on `rtl/tmu.f` and `rtl/tg.f` |
 | `make elab` | Yosys elaboration, fails on latches, loops and driver faults |
 | `make test` | unit tests and every top-level case of both blocks against their reference models |
@@ -312,7 +312,7 @@ scripts), with Python 3 and NumPy.
 | `make pnr-tg-<unit>` | layout of one timing generator unit, for example `make pnr-tg-tmu_tg_pin` |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants`, `make mutants-tg` | deliberate one-line faults of each block, each run against its test |
-| `make coverage` | line, branch and cover-point coverage of every test |
+| `make coverage` | line, branch and cover-point coverage of the measurement unit, over its unit tests and cases |
 | `make coverage-tg` | the same for the timing generator, over its cases and its unit test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
@@ -322,4 +322,11 @@ scripts), with Python 3 and NumPy.
 | `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
 | `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
 | `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
+
+`.ci/run` on a clean clone with an empty HOME took 67 minutes on 8 cores,
+measured while a layout run and the test runs of other branches held the load
+average between 24 and 70. It failed on three timing generator cases, two of
+which ran past the 600 s case time-out of `make test` under coverage, so the
+coverage runs now give a case four times that limit. No run on an unloaded
+machine was made.
 
