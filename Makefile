@@ -30,9 +30,9 @@ all: lint elab test
 # them there and not a second time. CI_TESTS lists those tests.
 LINT_TARGETS := lint-tmu lint-tg lint-ps
 ELAB_TARGETS := elab-tmu elab-tg elab-ps
-CI_TMU       := coverage:3 mutants:3
-CI_TG        := coverage-tg:1 mutants-tg:5
-CI_PS        := coverage-ps:2 mutants-ps:3 test-ps-rest:1
+CI_TMU       := coverage:4 mutants:4
+CI_TG        := coverage-tg:3 mutants-tg:7
+CI_PS        := coverage-ps:2 mutants-ps:4 test-ps-rest:1
 CI_TESTS     =  test-top $(TMU_UNIT_TESTS) test-tg $(TG_COV_UNIT_TESTS) \
                 test-ps $(PS_COV_UNIT_TESTS) $(PS_REST_TESTS)
 

@@ -484,7 +484,6 @@ scripts), with Python 3 and NumPy.
 | `make synth-ps` | synthesis of `tmu_ps_top` on ASAP7 and timing at both corners |
 | `make pnr-ps` | layout of the whole pattern sequencer |
 | `make coverage-ps`, `make mutants-ps` | coverage and mutants of the pattern sequencer |
-| `make gate-sim-ps`, `make gate-reset-ps` | the case `ps_match_timeout` on the netlist of `make synth-ps`, and that netlist from unknown state |
 | `make pnr-tg-block` | the whole timing generator through the flow to global route, with the slack of the abort |
 | `make pnr-tg-block-place`, `make pnr-tg-block-resume` | the same report from placement parasitics, and the continuation of a stopped block run |
 | `make target-tg-rate`, `target-tg-events`, `target-tg-cal` | the timing generator's rate, event and calibration targets |
@@ -492,7 +491,7 @@ scripts), with Python 3 and NumPy.
 | `make pnr-tg-<unit>` | layout of one timing generator unit, for example `make pnr-tg-tmu_tg_pin` |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants`, `make mutants-tg` | deliberate one-line faults of each block, each run against its test |
-| `make coverage` | line, branch and cover-point coverage of every test |
+| `make coverage` | line, branch and cover-point coverage of the measurement unit, over its unit tests and cases |
 | `make coverage-tg` | the same for the timing generator, over its cases and its unit test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
@@ -506,4 +505,17 @@ scripts), with Python 3 and NumPy.
 | `make gate-reset-tg` | the netlist of `make synth-tg` from unknown state in Icarus, control outputs known after reset |
 | `make gate-sim-ps` | the sequencer case `ps_match_timeout` on the netlist of `make synth-ps`, through its testbench |
 | `make gate-reset-ps` | the netlist of `make synth-ps` from unknown state in Icarus, control outputs known after reset |
+
+`.ci/run` on a clean clone with an empty HOME took 67 minutes on 8 cores,
+measured while a layout run and the test runs of other branches held the load
+average between 24 and 70. It failed on three timing generator cases, two of
+which ran past the 600 s case time-out of `make test` under coverage, so the
+coverage runs now give a case four times that limit. That run was of the two
+earlier blocks. A run with the pattern sequencer, on the same loaded machine,
+had not finished after 50 minutes when this tree was released. No run on an
+unloaded machine was made, so the aim of 40 minutes on 8 cores is not shown,
+and under that load every step but `lint` and `elab` took more than 15
+minutes. The mutant runs are the longest steps, because most of their
+mutants rebuild a whole testbench, and the eqy proofs of the sequencer's
+fetch unit take 10 to 20 minutes each.
 
