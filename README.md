@@ -323,10 +323,10 @@ with placement parasitics and ideal clocks:
 The abort keeps more than the 300 ps of setup slack below which it would be
 distributed from registered copies, so it is left as it is. The worst
 abort path runs from the ABORT command's report to an event queue of pin 4
-in 2,027 ps.Clock tree synthesis and global route were
-started from the placed block but had not finished when this tree was
-released, so no figure of the block with its clock tree or its global
-routes is given.
+in 2,027 ps. The run is of the RTL before the trigger output and the module
+splits. Clock tree synthesis and global route were started from the placed
+block but had not finished when this tree was released, so no figure of the
+block with its clock tree or its global routes is given.
 
 ### Release 1.0
 
@@ -335,14 +335,15 @@ in the RTL and tested at the top level against the reference model, `make ci`
 passes, every unit of `tmu_tg_top` passes its layout at 360 MHz at both
 corners (`tmu_tg_period` on its RTL before the trigger output), the whole
 block has been placed with the abort paths above 300 ps of setup slack, and
-the synthesized netlist passes `make gate-sim-tg` and `make gate-reset-tg`. The known issues below remain. None of them loses or
-corrupts data or hangs the block.
+the synthesized netlist passes `make gate-sim-tg` and `make gate-reset-tg`.
+The known issues below remain. None of them loses or corrupts data or hangs
+the block.
 
 ### Known issues
 
 - The whole block has been placed, but without the flow's timing repair
-  after placement, and its clock tree and global route have not been run to the end, so its whole-block setup and hold
-  figures are not a sign-off. It misses setup at WC by 594.9 ps on 783
+  after placement, and its clock tree and global route have not been run to
+  the end, so its whole-block setup and hold figures are not a sign-off. It misses setup at WC by 594.9 ps on 783
   endpoints after placement. The paths behind those endpoints were not
   examined, and every unit passes its own layout with timing repair.
 - The layout of `tmu_tg_period` in the table is of the RTL before the
