@@ -284,7 +284,7 @@ column names the tree of each run's sources.
 | Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tmu_tg_period` | before the trigger output | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
-| `tmu_tg_pin` (one pin, one macro) | before the split, same logic | 16,751 | +504.6 | +55.1 | +878.3 | +12.8 | pass |
+| `tmu_tg_pin` (one pin, one macro, with `tmu_tg_lanes`) | same logic | 16,879 | +599.4 | +45.3 | +901.1 | +24.5 | pass |
 | `tmu_tg_cal` | same logic | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
 | `tmu_tg_result` | same logic | 8,993 | +989.3 | +67.7 | +1501.4 | +27.3 | pass |
 | `tmu_tg_regs` (with `tmu_tg_record`) | same logic | 8,185 | +247.2 | +36.0 | +702.1 | +20.6 | pass |
