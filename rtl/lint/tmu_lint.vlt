@@ -10,9 +10,9 @@ lint_off -rule UNUSEDPARAM -file "*tmu_pkg.sv"
 // Package helper functions take whole descriptor fields and read only some bits.
 lint_off -rule UNUSEDSIGNAL -file "*tmu_pkg.sv"
 
-// Concurrent assertions read the reset in their disable condition, which the
-// linter counts as a synchronous use of the asynchronous reset.
-lint_off -rule SYNCASYNCNET
+// The last stage of the reset synchronizer is the domain's asynchronous reset,
+// and the chain shifts it as data, so the linter sees one vector used both ways.
+lint_off -rule SYNCASYNCNET -file "*tmu_rst_sync.sv" -match "*.stage_q'*"
 
 // The timing generator package serves every unit of that block in the same way.
 lint_off -rule UNUSEDPARAM -file "*tmu_tg_pkg.sv"
