@@ -35,3 +35,15 @@ set_input_delay  -max $io_max -clock clk -reference_pin $main_pin [all_inputs -n
 set_input_delay  -min $io_min -clock clk -reference_pin $main_pin [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk -reference_pin $main_pin [all_outputs]
 set_output_delay -min $io_min -clock clk -reference_pin $main_pin [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+# Every input but the clocks is driven by a BUFx2 in a neighbouring unit or in
+# the timing macro, so its paths carry a real edge. Every output carries the
+# load of the flow's mapping step, about eight gate inputs with their wire.
+set port_driver   BUFx2_ASAP7_75t_R
+set port_load_ff  3.898
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load         $port_load_ff [all_outputs]

@@ -82,14 +82,16 @@ if {[llength $ps_ports] > 0} {
 # ----------------------------------------------------------------------------
 # Selected levels from the timing macro
 # ----------------------------------------------------------------------------
-# The levels are asynchronous to both clocks. The coarse arbiter is exact only
-# while the offset between the level path and the sampling of tap 0, plus the
-# synchronizer capture window, stays below T/8 (347 ps). The macro matches its
-# tap-0 path to the middle of this window, so the path from the port to the
-# first synchronizer stage of either domain is held between these bounds.
-# The bounds apply to the path alone. The tap-0 flops of the macro and the
-# synchronizers hang on the same clock tree, so its insertion delay cancels.
-# The paths get a group of their own, named without a space for the reports.
+# The levels are asynchronous to both clocks. The bounds below hold the path
+# alone, from the port to the first synchronizer stage of either domain, and
+# the macro matches its tap-0 path to the middle of this window. The clock's
+# insertion delay at the main synchronizers is the integrator's, because the
+# macro's tap-0 flops hang on the same clk tree. The phase-shifted
+# synchronizers hang on the clk_ps tree, so their skew against the main
+# synchronizer of the same line, clock arrival and path together, is
+# measured after layout by syn/pnr_corners.tcl and held to T/32 by
+# scripts/pnr_report.py. The paths get a group of their own, named without a
+# space for the reports.
 #
 # The input delay of the levels is unclocked, so check_setup lists the first
 # stage of each level synchronizer as an unconstrained endpoint (six in
@@ -100,3 +102,15 @@ if {[llength $level_ports] > 0} {
   set_min_delay    60  -ignore_clock_latency -from $level_ports
   group_path       -name level_window -from $level_ports
 }
+
+# ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+# Every input but the clocks is driven by a BUFx2 in a neighbouring unit or in
+# the timing macro, so its paths carry a real edge. Every output carries the
+# load of the flow's mapping step, about eight gate inputs with their wire.
+set port_driver   BUFx2_ASAP7_75t_R
+set port_load_ff  3.898
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load         $port_load_ff [all_outputs]
