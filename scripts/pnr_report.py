@@ -11,13 +11,19 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 STAGE_DIR = Path("asap7/tmu/base")
-SECTIONS = ["check_setup", "unconstrained endpoints", "routing", "end"] + \
+SECTIONS = ["check_setup", "unconstrained endpoints", "routing", "sampler skew", "end"] + \
     [f"corner {corner}" for corner in CORNERS]
 CORNER_KEYS = ("setup_ws", "hold_ws", "setup_fail", "hold_fail")
+
+# Units with level ports, their count, and the bound on the skew of the
+# phase-shifted sampler (interface specification, section 4.2): T/32 in ps
+LEVEL_UNITS = {"tmu_coarse": 3, "tmu_top": 3}
+SKEW_LIMIT = 2777.78 / 32
+SKEW_LINE = re.compile(r"(\S+) (WC|BC) (max|min) (-?\d+(?:\.\d+)?)")
 SLACK = re.compile(r"(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)")
 COLUMNS = [("unit", 18), ("commit", 8), ("cells", 7), ("area", 9), ("die area", 10)] + \
     [(f"{corner} {kind}", 9) for corner in CORNERS for kind in ("setup", "hold")] + \
-    [("drc", 5), ("unrouted", 9), ("result", 0)]
+    [("skew", 7), ("drc", 5), ("unrouted", 9), ("result", 0)]
 
 
 class Miss(Exception):
@@ -106,6 +112,21 @@ def check_unit(run):
             raise Miss(f"{path}: no single slack line in '{name}'")
         if negative(float(slacks[0][1])):
             misses.append(name)
+
+    # Phase-shifted sampler skew, one line per port, corner and delay kind
+    skews = {}
+    for line in parts["sampler skew"]:
+        found = SKEW_LINE.fullmatch(line)
+        if not found or found.group(1, 2, 3) in skews:
+            raise Miss(f"{path}: cannot parse '{line}' in 'sampler skew'")
+        skews[found.group(1, 2, 3)] = float(found[4])
+    expected = len(CORNERS) * 2 * LEVEL_UNITS.get(run.name, 0)
+    if len(skews) != expected:
+        raise Miss(f"{path}: {len(skews)} sampler skew lines, expected {expected}")
+    if skews:
+        row["skew"] = max(abs(value) for value in skews.values())
+        if row["skew"] > SKEW_LIMIT:
+            misses.append(f"sampler skew {row['skew']:.1f} ps")
 
     # The router writes one entry per violation left after its last pass
     drc_lines = [line for line in read(reports / "5_route_drc.rpt").splitlines() if line.strip()]

@@ -120,4 +120,44 @@ foreach {title from to} $watched {
   }
 }
 
+# ----------------------------------------------------------------------------
+# Phase-shifted sampler skew
+# ----------------------------------------------------------------------------
+# Present where the design has the level ports of the SDC. The two flop endpoints of each
+# level port are the first synchronizer stages on clk and on clk_ps. The
+# phase of a sampler is the data arrival at its D pin less the clock arrival
+# at its flop, and the skew of a line is the phase-shifted phase less the main
+# one, at the same delay kind. An error is written into the section, so that
+# the report check fails on it.
+set level_pattern [dict create tmu_top {line_level_i[*]} tmu_coarse {level_i[*]}]
+set design        [[ord::get_db_block] getName]
+set level_ports   {}
+if {[dict exists $level_pattern $design]} {
+  set level_ports [get_ports [dict get $level_pattern $design]]
+}
+corner_title "sampler skew"
+if {[catch {
+  foreach port $level_ports {
+    set name [get_full_name $port]
+    foreach corner $::env(CORNERS) {
+      foreach delay {max min} {
+        set phase [dict create]
+        set ends [find_timing_paths -scenes $corner -path_delay $delay -from $port \
+                    -group_path_count 4 -endpoint_path_count 1]
+        foreach end $ends {
+          set clock [[$end target_clk] name]
+          dict set phase $clock [expr {[$end data_arrival_time] - [$end target_clk_delay]}]
+        }
+        if {[dict size $phase] != 2 || ![dict exists $phase clk] || ![dict exists $phase clk_ps]} {
+          error "$name $corner $delay: endpoints on [dict keys $phase]"
+        }
+        set skew [expr {[dict get $phase clk_ps] - [dict get $phase clk]}]
+        corner_line "$name $corner $delay [sta::format_time $skew 1]"
+      }
+    }
+  }
+} message]} {
+  corner_line "error $message"
+}
+
 corner_title "end"
