@@ -537,13 +537,15 @@ the stop fields are ignored.
 A job leaves the queue when it is at the head, no job is running, a statistics
 bank is free, the sequencer holds an assembler slot, and no table swap is
 pending. The lines are then taken from calibration, selected and inverted, and
-held clear for the settling time of 4 clocks. A job without TRIG_WAIT arms its
-first repetition in the next cycle. A job with TRIG_WAIT becomes ready and waits
-for ``trigger_i``. A trigger seen high in cycle t arms the job in cycle t+2,
-and the job is no longer ready from cycle t+1. A trigger that finds no ready
-job, including one still settling or one taken by a trigger in the cycle
-before, is counted in MISSED_TRIG, records a missed-trigger error and sets IRQ
-MISSED.
+held clear. A job that leaves the queue in cycle p shows its selection on
+``line_sel_o`` and ``line_invert_o`` from cycle p+1, with ``line_osc_o`` low,
+and from that cycle STATUS.BUSY is set and QUEUE_LEVEL no longer counts it. The
+lines settle in cycles p+1 to p+4, and the job arms, or becomes ready with
+TRIG_WAIT, in cycle p+5. A ready job waits for ``trigger_i``. A trigger seen
+high in cycle t arms the job in cycle t+2, and the job is no longer ready from
+cycle t+1. A trigger that finds no ready job, including one still settling or
+one taken by a trigger in the cycle before, is counted in MISSED_TRIG, records
+a missed-trigger error and sets IRQ MISSED.
 
 A repetition is armed only when the sequencer holds one of the 4 assembler
 slots. The next repetition is armed in the cycle after the previous one
@@ -554,10 +556,11 @@ holds an assembler slot, or else in the first later cycle in which it holds
 one. STATUS.BUSY falls in the cycle after the end token leaves the sequencer.
 JOBS_DONE counts the job, and JOB_DONE is raised, when the statistics unit
 takes the end token. A read in the cycle in which the first beat of the job's
-summary record is first offered on the stream, or later, sees both. When the end token has left the sequencer
-the lines return to calibration. The oscillator
-is then selected, the gates open, and the first hit follows a settling time of
-4 clocks.
+summary record is first offered on the stream, or later, sees both. When the
+end token has left the sequencer the lines stay clear, and while a collection
+is in progress they return to calibration. With ``line_osc_o`` set from cycle x
+the gates open, the words presented in cycles x to x+3 are not hits and the
+word of cycle x+4 is the first hit.
 
 6.3 Edge sequence
 -----------------
@@ -577,7 +580,8 @@ line's synchronized level, which is the selected channel after invert.
 A line armed directly (line 0, and line 1 in modes 0 to 2) counts rises from
 its arm cycle. When it has nothing left to count and its level is low, it
 releases in the next cycle. A rise seen in the cycle after a capture belongs to
-that capture and is not counted by a new arm.
+that capture on every line with the same channel and polarity, and is not
+counted by a new arm.
 
 A rise seen in cycles R to R+3 gives a guard error, because the gate may have
 opened on a high signal. A guard error never yields a measurement. It discards
@@ -594,10 +598,12 @@ edges paired with the right measurement:
   the same channel and polarity as the line that armed it settles in cycles c
   to c+3 (c is the arm cycle) and releases in cycle c+5 at the earliest,
   because its level may not yet show the arming edge. One rise in those cycles
-  is the arming edge itself, and any other gives a guard error. A line with
-  another source does not settle, because a stale level can only delay its
-  release. A rise in its arm cycle gives a guard error, and it is not counted
-  as an ordinal edge.
+  is the arming edge itself, and any other gives a guard error. On a chained
+  line every rise seen before its release that is neither the arming edge nor
+  counted as an ordinal edge gives a guard error, such as a rise in cycle c+4
+  of a line with nothing left to count. A line with another source does not
+  settle, because a stale level can only delay its release. A rise in its arm
+  cycle gives a guard error, and it is not counted as an ordinal edge.
 - A stop whose capture is seen in cycle c1 is discarded in cycle c1+LEAD+1 when line 0 has
   not captured in cycles c1 to c1+LEAD, also when line 0 captures in that
   cycle. Line 1 arms again in the same cycle.
@@ -646,9 +652,11 @@ only after line 2 has captured.
 A guard error seen in cycle g, whether from a release window, a settling
 window or a chained line's arm cycle, is pending in cycle g+1 and discards the
 current attempt of the repetition in that cycle.
-Every line of the repetition is closed in that cycle, and every capture,
+Every line of the repetition is closed from cycle g+2, and every capture,
 count and stamp of the attempt, including a capture in cycle g+1, is dropped.
-A rise seen in cycle g+2 on a line whose capture was dropped in cycle g+1
+In cycle g+1 a line is still open when its release R is g+1 or earlier and it
+has not captured by cycle g. A rise seen in cycle g+2 on a line whose capture
+was seen in cycle g+1, or on a line with the same channel and polarity,
 belongs to that capture and is not counted. The repetition is armed again in
 cycle g+2 with the same repetition number, exactly as a first attempt is
 armed: line 0, and line 1 in modes 0 to 2, count rises from that cycle, and
@@ -736,7 +744,9 @@ pass is writing.
 
 Calibration holds the lines only while no job does. A job that leaves the
 queue pauses the collection, and the collection resumes afterwards with its
-hits kept. CAL_START starts a collection when no collection or pass is in
+hits kept. A job that leaves the queue in cycle p takes the lines in that
+cycle, so the word presented in cycle p-1 is the last hit before the pause.
+CAL_START starts a collection when no collection or pass is in
 progress and is ignored otherwise. A CAL_START during the histogram clear is
 kept, and the collection starts when the clear ends. CAL_STOP abandons a
 collection, including one that has all its hits but whose pass has not
@@ -890,7 +900,8 @@ The following error codes are defined.
 
 A measurement's record code is the first of range, coarse and code that
 it carries. Every error except guard is recorded in ERR_INFO and ERR_FLAGS,
-and ERR_FLAGS bit 4 always reads zero.
+and ERR_FLAGS bit 4 always reads zero. A measurement sets only the bit of its
+record code.
 
 11. Records
 ===========
@@ -1045,6 +1056,8 @@ Requests that meet on one resource resolve as follows.
      - that repetition is reported and summarized, and the job ends aborted
    * - abort in the cycle a job leaves the queue
      - that job ends aborted, with no measurement
+   * - FLUSH in the cycle a job leaves the queue
+     - that job runs, and the jobs behind it are discarded
    * - abort in the cycle a timeout expires
      - the job ends aborted
    * - swap request or finished pass during a job
