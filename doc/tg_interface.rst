@@ -810,7 +810,7 @@ order in which they are checked.
    * - 2
      - timing
      - 0 past, 1 order, 2 queue full (section 8.2), 3 window closing not
-       after its opening, 4 reorder buffer full (section 9.2)
+       after its opening (channel C1), 4 reorder buffer full (section 9.2)
      - entry cycle, issue cycle for cause 4
      - run or calibration aborted
    * - 3
@@ -883,7 +883,7 @@ a calibration vector every P_c, the first with t0 = s + LEAD, and the pin
 slices compute their events from the calibration controls instead of the
 timing sets. Six phases run in this order: C0, C1, E0, E1, E2, E3. Each phase
 is 11 search steps, and each step is N = 16·2^CAL_SAMPLES sample vectors
-followed by 2 gap vectors without events. A calibration therefore takes
+followed by 2 gap vectors without pin events. A calibration therefore takes
 6·11·(N + 2) vectors. At N = 64 and CAL_PERIOD = 12 the block is IDLE again
 52,274 clocks after the start cycle. The engine takes the calibration
 registers at the start, and writes to them are refused with PSLVERR while the
@@ -926,9 +926,9 @@ in the drive phases.
        with the C0 deskew
 
 When REF_ENABLE is set, the reference channel rises at t0 + n_c and falls at
-t0 + n_c + P_c/2 in every vector of the compare phases, rounded as in section
-4.2 without deskew. The other instances of the chip leave it alone and strobe
-the same reference through the fixture.
+t0 + n_c + P_c/2 in every vector of the compare phases, gap vectors included,
+rounded as in section 4.2 without deskew. The other instances of the chip leave
+it alone and strobe the same reference through the fixture.
 
 11.3 Search
 -----------
