@@ -309,16 +309,17 @@ their causes.
 A loop opened inside a subroutine must therefore close before its RETURN, and
 a loop or call opened inside a match body must close before its ENDMATCH.
 
-The fetch unit detects the error when it decodes the line and marks the line
-in the line queue. Fetching ends there. The line sends no vector. When the
-emitter reaches it, every vector of the lines before it has been sent,
-including all their repeats, and an END pad (section 5.3) is sent in its
-place as the last vector of the run. The error is reported when the END pad
-is loaded into the output register, whether or not the port takes it before
-the run ends. ERR_INFO records code 1 with the cause and the line address,
+The fetch unit detects the error when it decodes the line and marks the line in
+the line queue. Fetching ends there. The line sends no vector. When the emitter
+reaches it, every vector of the lines before it has been sent, including all
+their repeats, and an END pad (section 5.3) is sent in its place as the last
+vector of the run. The error is reported when the END pad is loaded into the
+output register, whether or not the port takes it before the run ends. ERR_INFO
+and IRQ_FLAGS show it from cycle L + 2, where L is the cycle in which the END
+pad is loaded. ERR_INFO records code 1 with the cause and the line address,
 ERR_VECTOR holds the END pad's vector number, and the run ends normally after
-the END pad's result. A stop taken before the emitter
-reaches the line replaces it (section 6.4) and no pattern error is recorded.
+the END pad's result. A stop taken before the emitter reaches the line replaces
+it (section 6.4) and no pattern error is recorded.
 
 5. Vectors
 ==========
@@ -540,11 +541,11 @@ decide without it.
 6.4 Stop on fail
 ----------------
 
-With CONFIG.STOP_ON_FAIL set, the instance requests a stop from cycle f + 1
-for a failing vector whose result arrives in cycle f, and from cycle d + 1 for
-a match timeout decided in cycle d (section 7.1). In sync mode ``stop_req_o``
-is high from that cycle until the run ends. The stop is
-taken in the first cycle t in which the block is RUNNING, no stop has been
+With CONFIG.STOP_ON_FAIL set, the instance requests a stop from cycle f + 1 for
+a failing vector whose result arrives in cycle f, and from cycle d + 1 for a
+match timeout decided in cycle d (section 7.1). In sync mode ``stop_req_o`` is
+high from that cycle until the run ends or the instance takes a stop. The stop
+is taken in the first cycle t in which the block is RUNNING, no stop has been
 taken in the run, and ``stop_i`` is high in sync mode or the instance's own
 request is set in local mode. A stop is also taken in sync mode when only
 another instance requested it.
