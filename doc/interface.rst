@@ -180,7 +180,8 @@ clear its word is zero.
 
 With ``line_osc_o`` set the macro presents, every clock, a line that it has
 cleared itself and into which the oscillator has launched exactly one rising
-step at the oscillator's phase. Each such word is one calibration hit. The
+step at the oscillator's phase. Each such word after the settling time of
+section 6.2 is one calibration hit. The
 block holds ``line_clear_o`` low while the oscillator is selected.
 
 4.2 Levels
@@ -650,7 +651,7 @@ only after line 2 has captured.
 -----------
 
 A guard error seen in cycle g, whether from a release window, a settling
-window or a chained line's arm cycle, is pending in cycle g+1 and discards the
+window or a chained line before its release, is pending in cycle g+1 and discards the
 current attempt of the repetition in that cycle.
 Every line of the repetition is closed from cycle g+2, and every capture,
 count and stamp of the attempt, including a capture in cycle g+1, is dropped.
@@ -716,7 +717,8 @@ in units of 2^-16 T.
 7.3 Code-density calibration
 ----------------------------
 
-While calibration holds the lines, every word of every line is one hit, and
+While calibration holds the lines, every word of every line after the
+settling time of section 6.2 is one hit, and
 each line histograms the ones counts of its own words into 256 bins of 24
 bits. After exactly 2^CAL_HITS_LOG2 hits per line the cumulative pass writes
 into the standby table, for every bin k up to the highest bin with hits:
@@ -865,8 +867,8 @@ The following error codes are defined.
      - measurement left out of statistics, job continues
    * - 4
      - guard
-     - rise in the guard window, in a settling window or in a chained line's
-       arm cycle
+     - rise in the guard window, in a settling window or on a chained line
+       before its release
      - attempt discarded and armed again (section 6.4), never in a record
    * - 5
      - code
