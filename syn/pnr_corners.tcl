@@ -125,10 +125,10 @@ foreach {title from to} $watched {
 # ----------------------------------------------------------------------------
 # Present where the design has the level ports of the SDC. The two flop endpoints of each
 # level port are the first synchronizer stages on clk and on clk_ps. The
-# phase of a sampler is the data arrival at its D pin less the clock arrival
-# at its flop, and the skew of a line is the phase-shifted phase less the main
-# one, at the same delay kind. An error is written into the section, so that
-# the report check fails on it.
+# phase of a sampler is the clock arrival at its flop less the data arrival
+# at its D pin, which is the instant it samples the port, and the skew of a
+# line is the phase-shifted phase less the main one, at the same delay kind.
+# An error is written into the section, so that the report check fails on it.
 set level_pattern [dict create tmu_top {line_level_i[*]} tmu_coarse {level_i[*]}]
 set design        [[ord::get_db_block] getName]
 set level_ports   {}
@@ -145,8 +145,8 @@ if {[catch {
         set ends [find_timing_paths -scenes $corner -path_delay $delay -from $port \
                     -group_path_count 4 -endpoint_path_count 1]
         foreach end $ends {
-          set clock [[$end target_clk] name]
-          dict set phase $clock [expr {[$end data_arrival_time] - [$end target_clk_delay]}]
+          set clock [get_name [$end target_clk]]
+          dict set phase $clock [expr {[$end target_clk_delay] - [$end data_arrival_time]}]
         }
         if {[dict size $phase] != 2 || ![dict exists $phase clk] || ![dict exists $phase clk_ps]} {
           error "$name $corner $delay: endpoints on [dict keys $phase]"
