@@ -93,7 +93,9 @@ in the following table.
      - Minimum and maximum delays on the level paths in the SDC. The
        specification requires the offset plus the capture window to stay
        below T/8. The proof and the testbench model the offset.
-     - ``formal-arbiter``, ``offset_pos_limit``, ``offset_neg_limit``
+     - ``formal-arbiter`` (phases d and s of both samplers under the sampler
+       rule), ``offset_pos_limit``, ``offset_neg_limit``,
+       ``coarse_sampler_skew_early``, ``coarse_sampler_skew_late``
    * - 8
      - A stop 2^24 clocks after its start gives equal stamps and N = 0 with no
        error.
@@ -270,7 +272,8 @@ cases. Cases 9 to 11 come from directed corner cases written from the
 specification alone and from a proof, and none of them changed the RTL. Case
 12 was found by a robustness case and is open. Case 13 was found by the reset
 cases of ``test-coarse``. Cases 14 and 15 were found by a probe of calibration
-records against results at the full rate.
+records against results at the full rate. Case 16 comes from a reading of the
+SDC and the arbiter proof against the specification.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -445,6 +448,23 @@ records against results at the full rate.
      - minor
      - Open. The case is listed as a known issue.
      - ``probe_cal_pass_drain``
+   * - 16
+     - ``clk_ps_i`` 43 ps early at the phase-shifted synchronizers, a
+       level-path offset of 260 ps and a 43 ps capture window (304 ps, below
+       the T/8 that section 4.2 gave the offset and the window). An edge with
+       a fine time of 7T/8 whose phase-shifted sample resolves late gets a
+       coarse count one clock short with no coarse error, and the value
+       enters the statistics. Nothing bounded the phase of the phase-shifted
+       sampler, and the SDC times the level paths without clock latency.
+     - serious
+     - Section 4.2 defines the phase of each sampler and the sampler rule
+       \|d\| + \|s\| + w < T/8, with T/32 of s left to the block and 3T/32
+       to the integrator. Section 8 refers to the rule and adds the error of
+       the table's fine time near 7T/8 to its sum. The proof and the
+       testbench model s in both signs.
+     - ``formal-arbiter`` (fails with s of one step under the old bound),
+       ``test-arbiter``, ``coarse_sampler_skew_early``,
+       ``coarse_sampler_skew_late``, ``coarse_sampler_skew_random``
 
 6. Cases of the Retry Review
 ============================

@@ -186,10 +186,38 @@ block holds ``line_clear_o`` low while the oscillator is selected.
 4.2 Levels
 ----------
 
-``line_level_i`` is sampled by a two-stage synchronizer in each domain. The
-level sampled at main edge n is seen by the block in cycle n+1. The level-path
-offset d between the synchronizer sample and the sampling of tap 0, plus the
-capture window of the synchronizer flop, must stay below T/8 at every corner.
+``line_level_i`` is sampled by a two-stage synchronizer in each domain, the
+main and the phase-shifted sampler of the line. The level sampled at main edge
+n is seen by the block in cycle n+1.
+
+The phase of a sampler is the instant at which the first stage of its
+synchronizer samples the selected signal, that is the arrival of its clock
+less the delay of its level path. For each line, d is the phase of the main
+sampler against the sampling of tap 0, and s is the phase of the
+phase-shifted sampler against the phase of the main sampler plus T/4. With w
+the capture window of the synchronizer flop, every line must meet the sampler
+rule at every corner:
+
+``|d| + |s| + w < T/8``
+
+The rule is divided between the block and the integrator as given in the
+following table.
+
+.. list-table:: Shares of the sampler rule
+   :header-rows: 1
+
+   * - Share
+     - Terms
+     - Bound at both corners
+   * - block
+     - its own part of s, from the ports to the two synchronizers of a line:
+       the insertion delay of ``clk_ps_i`` less that of ``clk_i``, plus the
+       phase-shifted level path less the main level path
+     - \|part of s\| ≤ T/32 (86.8 ps)
+   * - integrator
+     - \|d\| plus w plus the magnitude of the phase error of ``clk_ps_i``
+       against ``clk_i`` + T/4 at the ports
+     - sum < T/8 - T/32 (260.4 ps)
 
 5. Registers
 ============
@@ -769,13 +797,14 @@ coarse error). The slip of the main synchronizer is taken as o when f < 2^15,
 as o - 1 when f ≥ 7·2^13, and as 0 otherwise. With S the number of clocks from
 the measurement's first stamped rise to the edge's rise, the corrected coarse
 position of the edge is S - slip, and N is the difference of those positions of
-stop and start. This is exact while the synchronizer capture window plus the
-level-path offset stays below T/8, because every decision bound then lies at
-least that far from every sampling edge. It contains the four correction
-conditions of the reference document (Chip delay parameter measurement based on
-dynamic selection unit and anti-metastability TDCs, section 2.4) wherever they
-apply, that is with the level sampled together with tap 0, fine times below T,
-and the other edge sampled cleanly in both domains. The reference document's
+stop and start. This is exact while every line meets the sampler rule of
+section 4.2 with the error of the table's fine time near 7·2^13 added to its
+sum, because every decision bound then lies more than the capture window from
+every sampling instant. It contains the four correction conditions of the
+reference document (Chip delay parameter measurement based on dynamic
+selection unit and anti-metastability TDCs, section 2.4) wherever they apply,
+that is with d and s of section 4.2 both zero, fine times below T, and the
+other edge sampled cleanly in both domains. The reference document's
 conditions alone would read the phase-shifted sample of the other edge from its
 fine time, which is wrong whenever that sample was metastable.
 

@@ -389,7 +389,8 @@ The files in ``dv/tb`` are listed in the following table.
      - the ``test-top`` target
 
 Clock edge n of ``clk_i`` is placed at n·T and phase-shifted edge n at
-n·T + floor(T/4). The actions within cycle n are given in the following table.
+n·T + floor(T/4) + s, where s is the phase error of the case (section 3.3).
+The actions within cycle n are given in the following table.
 
 .. list-table:: Actions within one cycle
    :header-rows: 1
@@ -403,7 +404,7 @@ n·T + floor(T/4). The actions within cycle n are given in the following table.
    * - T/8
      - macro controls of cycle n recorded, word of edge n and level for
        phase-shifted edge n presented
-   * - T/4
+   * - T/4 + s
      - rising edge of ``clk_ps_i``
    * - T/3
      - reset assertion and release
@@ -435,9 +436,11 @@ The level port of each line carries the value to which the next synchronizer
 flop resolves, because the level-path offset and the capture window cannot be
 shown on one wire that both domains sample. Before main edge n it carries the
 selected channel of cycle n-1 at n·T less the offset, and before
-phase-shifted edge n the channel of cycle n at n·T + floor(T/4) less the
-offset. A channel change within half the capture window of that time gives a
-random value, which is logged.
+phase-shifted edge n the channel of cycle n at n·T + floor(T/4) + s less the
+offset. A phase error s of ``clk_ps_i`` thus moves every phase-shifted sampler
+of the block by s, which is the phase s of the specification (section 4.2). A
+channel change within half the capture window of that time gives a random
+value, which is logged.
 
 3.3 Case Files
 --------------
@@ -460,7 +463,12 @@ are listed in the following table.
    * - ``window <fs>``
      - capture window of tap and synchronizer flops (default 0)
    * - ``offset <fs>``
-     - level-path offset d, may be negative (default 0)
+     - level-path offset, by which the level reaches both synchronizers later
+       than tap 0 (phase d = -offset), may be negative (default 0)
+   * - ``skew <fs>``
+     - phase error s of ``clk_ps_i`` against ``clk_i`` + T/4, below T/12 in
+       magnitude so that the edge stays between the actions at T/8 and T/3
+       (default 0)
    * - ``tap <line> <d0> ... <d255>``
      - delay of every tap of a line in fs, required for all three lines
    * - ``osc <phase0> <num> <den>``
@@ -1099,6 +1107,18 @@ sections and design-review findings that they show.
      - STATUS, IRQ_STATUS and ``irq_o`` while the stream holds the last beats
        of the line 2 record (known issue)
      - 5, 7.3
+   * - ``coarse_sampler_skew_early``, ``coarse_sampler_skew_late``
+     - calibration of 2^16 hits, then 63 measurements with a 20 ps window and
+       ``clk_ps_i`` 227 ps early with an offset of +100 ps, or 227 ps late
+       with -100 ps, which add up to 347 ps with the window, just below T/8.
+       Edges lie near fine times of 7T/8 and T/2, in late captures, and at
+       both sampling instants, both resolutions seen
+     - 4.2, 8, review 7
+   * - ``coarse_sampler_skew_random``
+     - as ``coarse_sampler_skew_early`` with a window, an offset and a phase
+       error drawn from the case's seed within the sampler rule (29 ps,
+       -83 ps and +122 ps)
+     - 4.2, 8
 
 5.2 Full-Size Runs
 ------------------
@@ -1206,6 +1226,8 @@ cases that reach them.
      - ``late_capture``, ``dr6_period_window``, ``both_near_edge``
    * - randomly resolved tap and synchronizer samples, both values
      - ``near_edge_main_ps``, ``dr6_period_window``, ``offset_pos_limit``
+   * - phase error of ``clk_ps_i`` of either sign at the sampler rule's limit
+     - ``coarse_sampler_skew_early``, ``coarse_sampler_skew_late``
    * - bubble in a resolved word
      - ``bubble_1ps_tap``, ``bubble_narrow_tap``
    * - guard error in a guard window
@@ -1461,7 +1483,8 @@ property is also written as concurrent SVA that runs in the unit tests.
      - Result
    * - ``formal-arbiter``
      - 8-bit counters, T of 64 steps
-     - with symbolic edge times, fine values, level-path offset and either
+     - with symbolic edge times, fine values, capture window, phases d and s
+       of both samplers in either sign under the sampler rule, and either
        resolution of both synchronizers, the corrected count equals the true
        count
      - unbounded, k-induction
@@ -1485,6 +1508,28 @@ property is also written as concurrent SVA that runs in the unit tests.
      - calibration control with free RAM data
      - no lookup reads a table that a pass is writing
      - unbounded, k-induction
+
+The harness of ``formal-arbiter`` places the main sampler of a line at phase d
+and the phase-shifted one at T/4 + d + s (later is positive), with d, s and
+the capture window w as symbolic constants in steps of T/64. A level change
+within w of a sampling instant, on either side, resolves either way. A window
+of width w placed anywhere around the instant lies within that reach, so the
+proof covers the rule for any placement, and the rule is tight for a window on
+one side of the instant. The harness assumes the sampler rule of the
+specification (section 4.2) as a clocked assumption for Yosys and as
+concurrent SVA in ``test-arbiter``, which draws d and s at random within the
+rule. Run with other assumptions, the proof fails once \|d\| + \|s\| + w
+reaches T/8 (both samplers early), so the rule is the tightest bound on the
+magnitudes. For signed d and s within ±T/4 it passes while d + w ≤ T/8,
+w - d - s < T/8 and d + s + w ≤ T/4, and fails one step past any of these
+bounds. The harness takes the fine values as exact, and the proof takes about
+37 s.
+
+The top-level cases model s as the phase error of ``clk_ps_i``. Their window
+of width W is centred on the sampling instant and reaches W/2 on each side, so
+the cases meet the rule with W/2 to spare. The cases at the limit of the rule
+run on a calibrated table, because the error of the linear table near 7T/8
+(about 20 ps on line 1 of the tap profile) adds to the sum of the rule.
 
 The induction of ``formal-edge-seq`` closes at depth 11 for TIMEOUT up to 15
 as well as up to 255, because its lemmas tie every captured edge of a busy

@@ -110,6 +110,7 @@ class Builder:
         self.seed = seed
         self.window = 0
         self.offset = 0
+        self.skew = 0
         self.osc = (OSC_PHASE0, None, None)
         self.pins = []
         self.commands = []
@@ -180,6 +181,8 @@ class Builder:
             lines.append(f"window {self.window}")
         if self.offset:
             lines.append(f"offset {self.offset}")
+        if self.skew:
+            lines.append(f"skew {self.skew}")
         hits_log2 = self.build[1]
         step = int(round(0.6180339887 * (1 << hits_log2))) | 1
         lines.append(f"osc {self.osc[0]} {step} {1 << hits_log2}")
@@ -867,6 +870,69 @@ def case_offset_limit(b, offset, window):
     b.push(30, mode=2, start=START_CH, stop=STOP_CH, reps=60, tag=0xA1)
     last = slot_pairs(b, 100, 60, 50, intervals, phases)
     b.end = last + 300
+
+
+def sampler_rule_met(offset, skew, window):
+    """|d| + |s| + window below T/8, and a phase error the testbench can place."""
+    return abs(offset) + abs(skew) + window < T // 8 and abs(skew) < T // 12
+
+
+def skew_pairs(b, first, count, tag):
+    """Calibrated table, then edge pairs near the arbiter bounds and both sampling instants."""
+    b.options.append("meta-both")
+    # The error of the linear table near 7T/8 would add to the sum of the
+    # sampler rule, so the edges are measured on a calibrated table.
+    b.write(150, tm.REG_CMD, tm.CMD_CAL_START)
+    done = 150 + (1 << b.build[1]) + 1000
+    b.read(done, tm.REG_STATUS, 0xF80)
+
+    # Edge phases within the cycle, in fs. Phase T/8 gives a fine time of
+    # 7T/8, phase T/2 one of T/2, and a phase just below T a late capture.
+    # The level of an edge at (T - offset) mod T is sampled by the main
+    # synchronizer, and one at (T/4 + skew - offset) mod T by the
+    # phase-shifted one.
+    spread = max(b.window, 5_000)
+    main_at = (-b.offset) % T
+    ps_at = (T // 4 + b.skew - b.offset) % T
+    anchors = [
+        lambda: T // 8 + b.rng.uniform(-16_000, 16_000),
+        lambda: T // 8 + b.rng.uniform(-16_000, 16_000),
+        lambda: T // 2 + b.rng.uniform(-20_000, 20_000),
+        lambda: T - b.rng.uniform(1_000, 9_000),
+        lambda: main_at + b.rng.uniform(-spread, spread),
+        lambda: ps_at + b.rng.uniform(-spread, spread),
+        lambda: b.rng.uniform(1_000, 20_000),
+    ]
+    b.push(done + 20, mode=2, start=START_CH, stop=STOP_CH, reps=count, tag=tag, hist_shift=10)
+    base = done + first
+    for index in range(count):
+        start_phase = anchors[(2 * index) % len(anchors)]()
+        stop_phase = anchors[(2 * index + 1) % len(anchors)]()
+        t_start = base * T + int(start_phase)
+        t_stop = (base + int(b.rng.integers(2, 30))) * T + int(stop_phase)
+        b.pulse(channel(START_CH), t_start, fs(8.0))
+        b.pulse(channel(STOP_CH), t_stop, fs(8.0))
+        base += 50
+    b.end = base + 300
+
+
+def case_sampler_skew(b, offset, skew, window, tag):
+    b.offset = offset
+    b.skew = skew
+    b.window = window
+    if not sampler_rule_met(offset, skew, window):
+        raise ValueError(f"{b.name}: offset, skew and window break the sampler rule")
+    skew_pairs(b, 100, 63, tag)
+
+
+def case_sampler_skew_random(b, tag):
+    b.window = int(b.rng.integers(10, 41)) * 1_000
+    budget = T // 8 - b.window - 1_000
+    b.skew = int(b.rng.uniform(-1.0, 1.0) * min(budget, T // 12 - 1_000))
+    b.offset = int(b.rng.uniform(-1.0, 1.0) * (budget - abs(b.skew)))
+    if not sampler_rule_met(b.offset, b.skew, b.window):
+        raise ValueError(f"{b.name}: offset, skew and window break the sampler rule")
+    skew_pairs(b, 100, 63, tag)
 
 
 def case_bubble_narrow_tap(b, profiles):
@@ -5588,6 +5654,12 @@ def case_list(profiles):
          cal_record_backpressure),
         ("probe_cal_pass_drain", "STATUS and CAL_DONE while the last beats of a pass are held",
          probe_cal_pass_drain),
+        ("coarse_sampler_skew_early", "clk_ps 227 ps early, offset +100 ps, 20 ps window, edges at the bounds",
+         lambda b: case_sampler_skew(b, 100_000, -227_000, 20_000, 0xE1)),
+        ("coarse_sampler_skew_late", "clk_ps 227 ps late, offset -100 ps, 20 ps window, edges at the bounds",
+         lambda b: case_sampler_skew(b, -100_000, 227_000, 20_000, 0xE2)),
+        ("coarse_sampler_skew_random", "random legal clk_ps phase error, offset and window, edges at the bounds",
+         lambda b: case_sampler_skew_random(b, 0xE3)),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

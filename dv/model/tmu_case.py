@@ -36,6 +36,7 @@ class Case:
     period: int = DEFAULT_PERIOD_FS
     window: int = 0
     offset: int = 0
+    skew: int = 0
     taps: list = field(default_factory=lambda: [None] * NUM_LINES)
     osc: tuple = (0, 1, 1)
     pin_events: dict = field(default_factory=dict)
@@ -94,6 +95,8 @@ def read_case(path):
                 case.window = parse_number(words[1])
             elif key == "offset":
                 case.offset = parse_number(words[1])
+            elif key == "skew":
+                case.skew = parse_number(words[1])
             elif key == "tap":
                 delays = [parse_number(w) for w in words[2:]]
                 if len(delays) != NUM_TAPS:

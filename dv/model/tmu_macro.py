@@ -18,6 +18,7 @@ class Macro:
         self.period = case.period
         self.window = case.window
         self.offset = case.offset
+        self.skew = case.skew
         self.cum = [np.cumsum(np.array(d, dtype=np.int64)) for d in case.taps]
         self.cum_list = [c.tolist() for c in self.cum]
         self.meta_tap = {}
@@ -102,7 +103,7 @@ class Macro:
         key = ("ps", line, edge)
         if key in self.meta_sync:
             return self.meta_sync[key]
-        return self.level(source, edge * self.period + self.period // 4 - self.offset)
+        return self.level(source, edge * self.period + self.period // 4 + self.skew - self.offset)
 
     # ------------------------------------------------------------------------
     # Captured words

@@ -483,7 +483,7 @@ class Model:
                 return state.capture + job.lead + CAPTURE_SEEN + 1
         if state.state in ("captured", "idle"):
             return INFINITY
-        margin = abs(self.macro.offset) + self.macro.window + self.period
+        margin = abs(self.macro.offset) + abs(self.macro.skew) + self.macro.window + self.period
         source = job.source(line)
         change = self.macro.next_change(source, (cycle - 2) * self.period - margin)
         if change >= INFINITY:

@@ -332,7 +332,7 @@ module tb_macro
     bit     value;
 
     half_window = window_fs / 2;
-    sample_time = edge_index * period_fs + (phase_shifted ? period_fs / 4 : 0);
+    sample_time = edge_index * period_fs + (phase_shifted ? period_fs / 4 + skew_fs : 0);
     cycle       = phase_shifted ? edge_index : edge_index - 1;
 
     for (int line = 0; line < NUM_LINES; line++) begin

@@ -51,6 +51,7 @@ package tb_pkg;
   longint period_fs = DEFAULT_PERIOD_FS;
   longint window_fs = 0;
   longint offset_fs = 0;
+  longint skew_fs = 0;
   longint case_seed = 1;
   int build_coarse_w = -1;
   int build_hits_log2 = -1;
@@ -291,6 +292,10 @@ package tb_pkg;
       "offset": begin
         if (!token_numbers(1, 1, values)) return 1'b0;
         offset_fs = values[0];
+      end
+      "skew": begin
+        if (!token_numbers(1, 1, values)) return 1'b0;
+        skew_fs = values[0];
       end
       "osc": begin
         if (!token_numbers(1, 3, values) || values[2] <= 0 || values[1] < 0) return 1'b0;

@@ -334,12 +334,18 @@ module tb_top;
                   ));
       end
 
+      // The phase error of clk_ps must keep its edge between the level
+      // presentation at T/8 and the reset action at T/3.
+      if (skew_fs <= -period_fs / 12 || skew_fs >= period_fs / 12) begin
+        log_error($sformatf("skew %0d fs outside the testbench range of T/12", skew_fs));
+      end
+
       at_drive   = period_fs / 16;
       at_word    = period_fs / 8;
-      at_ps_rise = period_fs / 4;
+      at_ps_rise = period_fs / 4 + skew_fs;
       at_reset   = period_fs / 3;
       at_fall    = period_fs / 2;
-      at_ps_fall = period_fs / 4 + period_fs / 2;
+      at_ps_fall = period_fs / 4 + period_fs / 2 + skew_fs;
       at_level   = (7 * period_fs) / 8;
       at_monitor = (15 * period_fs) / 16;
 

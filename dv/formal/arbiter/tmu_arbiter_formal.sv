@@ -28,6 +28,7 @@ module tmu_arbiter_formal
   logic        [14:0] start_time_q;
   logic        [14:0] stop_time_q;
   logic signed [ 4:0] offset_q;
+  logic signed [ 4:0] skew_q;
   logic        [ 3:0] window_q;
   logic        [ 2:0] tap0_q;
   logic        [ 7:0] base_q;
@@ -37,6 +38,7 @@ module tmu_arbiter_formal
     start_time_q <= start_time_q;
     stop_time_q  <= stop_time_q;
     offset_q     <= offset_q;
+    skew_q       <= skew_q;
     window_q     <= window_q;
     tap0_q       <= tap0_q;
     base_q       <= base_q;
@@ -59,6 +61,7 @@ module tmu_arbiter_formal
     .start_time_i   (start_time_q),
     .stop_time_i    (stop_time_q),
     .offset_i       (offset_q),
+    .skew_i         (skew_q),
     .window_i       (window_q),
     .tap0_i         (tap0_q),
     .base_i         (base_q),

@@ -10,6 +10,7 @@ module tmu_arbiter_harness
   parameter  int unsigned COARSE_W = 8,
   localparam int unsigned TIME_W   = 15,
   localparam int unsigned OFFSET_W = 5,
+  localparam int unsigned SKEW_W   = 5,
   localparam int unsigned WINDOW_W = 4,
   localparam int unsigned TAP_W    = 3,
   localparam int unsigned CHOICES  = 4
@@ -19,6 +20,7 @@ module tmu_arbiter_harness
   input  logic        [  TIME_W-1:0] start_time_i,
   input  logic        [  TIME_W-1:0] stop_time_i,
   input  logic signed [OFFSET_W-1:0] offset_i,
+  input  logic signed [  SKEW_W-1:0] skew_i,
   input  logic        [WINDOW_W-1:0] window_i,
   input  logic        [   TAP_W-1:0] tap0_i,
   input  logic        [COARSE_W-1:0] base_i,
@@ -65,6 +67,10 @@ module tmu_arbiter_harness
     return result;
   endfunction
 
+  function automatic wide_t magnitude(input wide_t value);
+    return (value < 0) ? -value : value;
+  endfunction
+
   // ==========================================================================
   // One edge as the hardware sees it
   // ==========================================================================
@@ -77,8 +83,9 @@ module tmu_arbiter_harness
     logic  ps_clean;
   } edge_t;
 
-  function automatic edge_t observe(input wide_t when, input wide_t offset, input wide_t window,
-                                    input wide_t tap0, input logic main_late, input logic ps_late);
+  function automatic edge_t observe(input wide_t when, input wide_t offset, input wide_t skew,
+                                    input wide_t window, input wide_t tap0, input logic main_late,
+                                    input logic ps_late);
     edge_t   result;
     sample_t main_sample;
     sample_t ps_sample;
@@ -87,10 +94,10 @@ module tmu_arbiter_harness
     result.capture    = (when + tap0 + wide_t'(STEPS - 1)) >>> STEPS_LOG2;
     result.fine_steps = (result.capture <<< STEPS_LOG2) - when;
 
-    // Level synchronizers sample the level shifted by the path offset and
-    // show it one cycle later, where it is stamped
-    main_sample       = first_seen(when + offset, '0, window, main_late);
-    ps_sample         = first_seen(when + offset, wide_t'(PS_PHASE), window, ps_late);
+    // The main synchronizer samples at phase d and the phase-shifted one at
+    // T/4 + d + s. Each shows the level one cycle later, where it is stamped.
+    main_sample       = first_seen(when, offset, window, main_late);
+    ps_sample         = first_seen(when, offset + skew + wide_t'(PS_PHASE), window, ps_late);
     result.main_rise  = main_sample.index + 1;
     result.ps_rise    = ps_sample.index + 1;
     result.main_clean = main_sample.clean;
@@ -104,6 +111,7 @@ module tmu_arbiter_harness
   edge_t                start_edge;
   edge_t                stop_edge;
   wide_t                offset;
+  wide_t                skew;
   wide_t                window;
   wide_t                tap0;
   wide_t                start_time;
@@ -117,23 +125,29 @@ module tmu_arbiter_harness
   logic  [COARSE_W-1:0] stop_ps;
   logic  [  FINE_W-1:0] start_fine;
   logic  [  FINE_W-1:0] stop_fine;
+  logic                 in_range;
+  logic                 sampler_ok;
   wide_t                true_count;
   wide_t                main_count;
   wide_t                ps_count;
 
   assign offset = wide_t'(offset_i);
+  assign skew = wide_t'(skew_i);
   assign window = wide_t'({1'b0, window_i});
   assign tap0 = wide_t'({1'b0, tap0_i});
   assign start_time = wide_t'({1'b0, start_time_i});
   assign stop_time = wide_t'({1'b0, stop_time_i});
 
-  assign legal_o = (start_time >= wide_t'(TIME_MIN)) && (start_time <= wide_t'(TIME_MAX))
+  assign in_range = (start_time >= wide_t'(TIME_MIN)) && (start_time <= wide_t'(TIME_MAX))
       && (stop_time >= wide_t'(TIME_MIN)) && (stop_time <= wide_t'(TIME_MAX))
-      && (tap0 >= 1) && (tap0 <= wide_t'(TAP0_MAX))
-      && (((offset < 0) ? -offset : offset) + window < wide_t'(EIGHTH));
+      && (tap0 >= 1) && (tap0 <= wide_t'(TAP0_MAX));
 
-  assign start_edge = observe(start_time, offset, window, tap0, resolve_i[0], resolve_i[1]);
-  assign stop_edge = observe(stop_time, offset, window, tap0, resolve_i[2], resolve_i[3]);
+  // Sampler rule |d| + |s| + window < T/8
+  assign sampler_ok = magnitude(offset) + magnitude(skew) + window < wide_t'(EIGHTH);
+  assign legal_o = in_range && sampler_ok;
+
+  assign start_edge = observe(start_time, offset, skew, window, tap0, resolve_i[0], resolve_i[1]);
+  assign stop_edge = observe(stop_time, offset, skew, window, tap0, resolve_i[2], resolve_i[3]);
 
   assign first_rise = (start_edge.main_rise < stop_edge.main_rise) ? start_edge.main_rise
       : stop_edge.main_rise;
@@ -223,8 +237,9 @@ module tmu_arbiter_harness
   assign stop_between = stop_edge.fine_steps > wide_t'(STEPS - PS_PHASE);
 
   // The reference reads the sample position from the fine value, which is
-  // only right when the level and the line are sampled together
-  assign aligned = legal_o && (offset == '0) && start_in_period && stop_in_period;
+  // only right when the level and the line are sampled together and the
+  // phase-shifted sampler lies exactly T/4 later
+  assign aligned = legal_o && (offset == '0) && (skew == '0) && start_in_period && stop_in_period;
 
   assign condition_start = aligned && start_near
       && start_edge.ps_clean && stop_quiet && (ps_count > main_count);
@@ -271,6 +286,9 @@ module tmu_arbiter_harness
   // ==========================================================================
 `ifdef FORMAL
   always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      m_sampler_rule_f : assume (sampler_ok);
+    end
     if (rst_ni && check_q) begin
       a_no_error_f : assert (!start_error && !stop_error);
       a_count_exact_f : assert (corrected == true_count_q);
@@ -291,9 +309,14 @@ module tmu_arbiter_harness
       c_late_capture_f : cover (start_edge.fine_steps >= STEPS);
       c_slip_plus_f : cover (start_coarse != $signed(COARSE_OUT_W'(start_span)));
       c_condition_equal_stop_f : cover (condition_q[3]);
+      c_skew_late_fine_f : cover ((skew < 0) && (start_edge.fine_steps >= STEPS - EIGHTH));
     end
   end
 `else
+  m_sampler_rule :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) sampler_ok)
+  else $error("%m: assumption m_sampler_rule failed");
+
   `TMU_ASSERT(a_no_error, legal_o |=> !start_error && !stop_error, clk_i, rst_ni)
   `TMU_ASSERT(a_count_exact, legal_o |=> corrected == $past(true_count), clk_i, rst_ni)
   `TMU_ASSERT(a_condition_start, condition_start |=> corrected == $past(ps_count), clk_i, rst_ni)

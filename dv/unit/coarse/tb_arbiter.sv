@@ -28,6 +28,7 @@ module tb_arbiter;
   logic        [14:0] start_time;
   logic        [14:0] stop_time;
   logic signed [ 4:0] offset;
+  logic signed [ 4:0] skew;
   logic        [ 3:0] window;
   logic        [ 2:0] tap0;
   logic        [ 7:0] base;
@@ -45,6 +46,7 @@ module tb_arbiter;
     .start_time_i   (start_time),
     .stop_time_i    (stop_time),
     .offset_i       (offset),
+    .skew_i         (skew),
     .window_i       (window),
     .tap0_i         (tap0),
     .base_i         (base),
@@ -70,6 +72,7 @@ module tb_arbiter;
     return 15'(cycle * STEPS + phase);
   endfunction
 
+  // Offset d and skew s share what the window leaves of T/8
   task automatic draw_edges();
     int reach;
     start_time = draw_time();
@@ -78,6 +81,8 @@ module tb_arbiter;
     window = 4'($urandom_range(7));
     reach = 7 - int'(window);
     offset = ($urandom_range(3) == 0) ? '0 : 5'($urandom_range(2 * reach) - reach);
+    reach = reach - ((offset < 0) ? -int'(offset) : int'(offset));
+    skew = ($urandom_range(3) == 0) ? '0 : 5'($urandom_range(2 * reach) - reach);
     tap0 = 3'(1 + $urandom_range(3));
     base = 8'($urandom);
     resolve = 4'($urandom);
