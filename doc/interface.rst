@@ -196,10 +196,11 @@ synchronizer samples the selected signal, that is the arrival of its clock
 less the delay of its level path. For each line, d is the phase of the main
 sampler against the sampling of tap 0, and s is the phase of the
 phase-shifted sampler against the phase of the main sampler plus T/4. With w
-the capture window of the synchronizer flop, every line must meet the sampler
-rule at every corner:
+the capture window of the synchronizer flop and e the error of the active
+table's fine time near 7T/8 (section 8), every line must meet the sampler rule
+at every corner:
 
-``|d| + |s| + w < T/8``
+``|d| + |s| + w + e < T/8``
 
 The rule is divided between the block and the integrator as given in the
 following table.
@@ -216,8 +217,8 @@ following table.
        phase-shifted level path less the main level path
      - \|part of s\| ≤ T/32 (86.8 ps)
    * - integrator
-     - \|d\| plus w plus the magnitude of the phase error of ``clk_ps_i``
-       against ``clk_i`` + T/4 at the ports
+     - \|d\| plus w plus e plus the magnitude of the phase error of
+       ``clk_ps_i`` against ``clk_i`` + T/4 at the ports
      - sum < T/8 - T/32 (260.4 ps)
 
 5. Registers
@@ -810,9 +811,8 @@ as o - 1 when f ≥ 7·2^13, and as 0 otherwise. With S the number of clocks fro
 the measurement's first stamped rise to the edge's rise, the corrected coarse
 position of the edge is S - slip, and N is the difference of those positions of
 stop and start. This is exact while every line meets the sampler rule of
-section 4.2 with the error of the table's fine time near 7·2^13 added to its
-sum, because every decision bound then lies more than the capture window from
-every sampling instant. It contains the four correction conditions of the
+section 4.2, because every decision bound then lies more than the capture
+window from every sampling instant. It contains the four correction conditions of the
 reference document (Chip delay parameter measurement based on dynamic
 selection unit and anti-metastability TDCs, section 2.4) wherever they apply,
 that is with d and s of section 4.2 both zero, fine times below T, and the
