@@ -209,6 +209,19 @@ count, the calibration record goes ahead of the next statistics record other
 than a histogram, and when that depends on the beats that only may count, the
 model warns.
 
+A pass with records finishes 800 clocks after the last hit with the stream
+ready, and every clock of a stall that begins before then moves the finish one
+clock later, because a calibration is finished only when the last beat of its
+records has been accepted. A hold (section 3.3) on one of the pass's records
+drops TREADY with beats of that record still to be sent, wherever the model's
+own finish lies. The model therefore does not finish the pass while such a
+hold is set and has not dropped, and after the release it finishes no earlier
+than the held beats allow. The drop cycle is taken from the ``hold`` line of
+the run. When the cases are generated there is no run, and the drop is placed
+where the model's stream leaves the record with the given beats, which is up
+to about 30 clocks earlier than in the design, so reads keep 100 clocks from
+the drop.
+
 APB timing follows the specification exactly: an access phase completes in
 the cycle it starts, except after a main reset, where PREADY first rises in the
 third cycle after the release of ``rst_ni``. An abort acts in the cycle after
@@ -491,6 +504,10 @@ access phase. The timed commands are listed in the following table.
      - ``trigger_i`` high for one cycle
    * - ``at <c> tready <1|0|rand> [<p>]``
      - sink always ready, never ready, or ready with probability p/256
+   * - ``at <c> tready hold <type> <mode> <n>``
+     - sink ready until the first record with this TYPE and MODE field whose
+       header is accepted from cycle c on has n beats not yet accepted, then
+       never ready
    * - ``at <c> reset main|ps <n>``
      - reset of one domain for n cycles, extending one in progress
    * - ``at <c> irq <0|1>``
@@ -519,6 +536,8 @@ The testbench writes one line for each event in the following table.
      - tap capture resolved at random
    * - ``meta sync <main|ps> <line> <edge> <value>``
      - synchronizer sample resolved at random
+   * - ``hold <cycle>``
+     - first cycle with ``tready_i`` low after a hold
    * - ``error <text>``
      - failed testbench check
    * - ``done <cycle>``
@@ -593,9 +612,10 @@ at COARSE_W 10, and ``probe_regs_value_limit``, which runs at COARSE_W 16. Most
 take less than 90,000 clocks. ``probe_regs_missed_sat`` takes about 131,000 and
 ``probe_regs_value_limit`` about 529,000 and ``probe_cal_stall_order`` about
 552,000. ``probe_cal_stream_rate`` takes about 114,000 and
-``cal_record_backpressure`` about 281,000. The three cases with two
-collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass`` and
-``cal_swap_requests``) take about 135,000. The cases are listed in the following table with the specification
+``cal_record_backpressure`` about 281,000. The four cases with two
+collections of 2^16 hits (``cal_continuous``, ``cal_reset_pass``,
+``cal_swap_requests`` and ``probe_cal_drain_continuous``) take about 135,000
+to 138,000. The cases are listed in the following table with the specification
 sections and design-review findings that they show.
 
 .. list-table:: Functional cases
@@ -1099,6 +1119,33 @@ sections and design-review findings that they show.
      - STATUS, IRQ_STATUS and ``irq_o`` while the stream holds the last beats
        of the line 2 record (known issue)
      - 5, 7.3
+   * - ``probe_cal_drain_last1``, ``probe_cal_drain_last20``,
+       ``probe_cal_drain_last32``
+     - TREADY held with 1, 20 and 32 beats of the line 2 record to go, for
+       about 1,000, 2,000 and 4,000 clocks: STATUS, IRQ_STATUS, CAL_HITS and
+       ``irq_o`` show the pass and the linear table throughout the hold and
+       the finished table after it, then a job on that table
+     - 7.3, 11.1
+   * - ``probe_cal_drain_job_start``
+     - a job that leaves and ends while 20 beats of the line 2 record are
+       held, on the linear table with its records behind the held beats and
+       no exchange at its end, the table active at once after the release
+     - 6.2, 7.3, 11.1
+   * - ``probe_cal_drain_job_end``
+     - a job that leaves while the line 2 record is sent and ends while its
+       last 32 beats are held, no exchange pending or made at its end
+     - 6.2, 7.3, 11.1
+   * - ``probe_cal_drain_continuous``
+     - CAL_CONTINUOUS with the last beat of a pass held for 3,000 clocks (no
+       collection in the hold, the next one still taking hits 1,500 clocks
+       before its end), then a pass held with 32 beats to go while a job
+       leaves, released during the job so that the exchange and the third
+       collection wait for its end
+     - 7.3, 11.1
+   * - ``probe_cal_drain_mid``
+     - holds with 128 beats of the line 0 record and the last beat of the
+       line 1 record to go, the pass finishing after the line 2 record only
+     - 7.3, 11.1
 
 5.2 Full-Size Runs
 ------------------

@@ -155,6 +155,10 @@ class Builder:
     def tready(self, at, value, probability=None):
         self.add(at, f"tready {value}" + (f" {probability}" if probability is not None else ""))
 
+    def hold(self, at, kind, mode, left):
+        """TREADY high until the next record of this type and MODE field has `left` beats to go, then low."""
+        self.add(at, f"tready hold {kind} {mode} {left}")
+
     def reset(self, at, domain, length):
         self.add(at, f"reset {domain} {length}")
 
@@ -5409,6 +5413,152 @@ def probe_cal_pass_drain(b):
     bus.irq()
     b.end = bus.at + 100
 
+
+# Holds on the calibration records. A hold is armed in the collection and
+# drops TREADY when the record it follows has the given beats left, which the
+# model places up to about 30 clocks before the design does. Reads in a hold
+# begin 100 clocks past the model's end of a pass with records.
+PROBE_DRAIN_ARM = 1_000
+PROBE_DRAIN_READS = tm.CAL_REPORT_CYCLES + 100
+PROBE_DRAIN_AFTER = 300
+CAL_RECORD = tm.rec.REC_CAL
+
+
+def probe_cal_drain_start(b, control=CTRL_REPORT):
+    """Calibration with records and CAL_DONE on irq_o. Returns the bus and the model's last hit."""
+    bus = ProbeBus(b, 20)
+    bus.write(tm.REG_IRQ_EN, tm.IRQ_CAL_DONE)
+    bus.write(tm.REG_CTRL, control)
+    bus.until(150)
+    return bus, probe_cal_start(bus)
+
+
+def probe_cal_drain_held(bus, *cycles):
+    """STATUS, IRQ_STATUS, CAL_HITS and irq_o at each of `cycles`."""
+    for at in cycles:
+        bus.until(at)
+        probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS, tm.REG_CAL_HITS)
+        bus.irq()
+
+
+def probe_cal_drain_after(b, bus, tag):
+    """A job on the table that the pass wrote."""
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+    leave = bus.at + 40
+    probe_cal_leave(bus, leave, tag, reps=4)
+    last = probe_cal_pairs(b, leave + 100, 4)
+    bus.until(last + 200)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_IRQ_STATUS)
+    b.end = bus.at + 100
+
+
+def probe_cal_drain_hold(b, left, hold, tag):
+    """TREADY held with `left` beats of the line 2 record to go, for about `hold` clocks."""
+    bus, end = probe_cal_drain_start(b)
+    b.hold(end - PROBE_DRAIN_ARM, CAL_RECORD, 2, left)
+    release = end + tm.CAL_REPORT_CYCLES + hold
+    middle = (end + PROBE_DRAIN_READS + release) // 2
+    probe_cal_drain_held(bus, end + PROBE_DRAIN_READS, middle, release - 100)
+    b.tready(release, 1)
+    probe_cal_drain_held(bus, release + left + PROBE_DRAIN_AFTER)
+    probe_cal_drain_after(b, bus, tag)
+
+
+def probe_cal_drain_job_start(b):
+    """A job that leaves and ends while 20 beats of the line 2 record are held."""
+    bus, end = probe_cal_drain_start(b)
+    b.hold(end - PROBE_DRAIN_ARM, CAL_RECORD, 2, 20)
+    release = end + tm.CAL_REPORT_CYCLES + 3_000
+    probe_cal_drain_held(bus, end + PROBE_DRAIN_READS)
+
+    # The job measures on the linear table and its records wait behind the
+    # held beats. Its end is a job boundary with no finished table.
+    leave = end + PROBE_DRAIN_READS + 100
+    probe_cal_leave(bus, leave, 0x91, reps=3)
+    bus.wait(40)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    last = probe_cal_pairs(b, leave + 100, 3)
+    probe_cal_drain_held(bus, last + PROBE_JOB_GAP, release - 100)
+    b.tready(release, 1)
+    probe_cal_drain_held(bus, release + 20 + PROBE_DRAIN_AFTER)
+    probe_cal_drain_after(b, bus, 0x92)
+
+
+def probe_cal_drain_job_end(b):
+    """A job that leaves in the pass and ends while 32 beats of the line 2 record are held."""
+    bus, end = probe_cal_drain_start(b)
+    b.hold(end - PROBE_DRAIN_ARM, CAL_RECORD, 2, 32)
+    release = end + tm.CAL_REPORT_CYCLES + 2_500
+
+    # The job leaves while the line 2 record is sent, its first measurement
+    # comes before the drop and its last two after it
+    leave = end + 600
+    probe_cal_leave(bus, leave, 0x95, reps=3)
+    last = slot_pairs(b, leave + 100, 3, 100, b.rng.uniform(1e6, 30e6, 3), b.rng.uniform(0.1, 0.9, 3))
+    bus.until(end + PROBE_DRAIN_READS - 50)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    probe_cal_drain_held(bus, last + PROBE_JOB_GAP, release - 100)
+    b.tready(release, 1)
+    probe_cal_drain_held(bus, release + 32 + PROBE_DRAIN_AFTER)
+    probe_cal_drain_after(b, bus, 0x96)
+
+
+def probe_cal_drain_continuous(b):
+    """CAL_CONTINUOUS with the last beat of a pass held, then a pass that finishes during a job."""
+    hits = probe_cal_hits(b)
+    bus, end = probe_cal_drain_start(b, CTRL_CONTINUOUS | CTRL_REPORT)
+
+    # No collection starts while the last beat waits, and the one that starts
+    # at the exchange is still taking hits 1,500 clocks before its end
+    b.hold(end - PROBE_DRAIN_ARM, CAL_RECORD, 2, 1)
+    release = end + tm.CAL_REPORT_CYCLES + 3_000
+    probe_cal_drain_held(bus, end + PROBE_DRAIN_READS, release - 1_500, release - 100)
+    b.tready(release, 1)
+    bus.until(release + PROBE_DRAIN_AFTER)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low", tm.REG_IRQ_STATUS)
+    bus.irq()
+    bus.write(tm.REG_IRQ_STATUS, tm.IRQ_CAL_DONE)
+    second = release + hits
+    bus.until(second - 1_500)
+    probe_cal_reads(bus, tm.REG_STATUS)
+    bus.read(tm.REG_CAL_HITS, 0xFFF000)
+
+    # The second pass is held with 32 beats of its line 2 record to go. A job
+    # leaves in the hold and runs on the first table past the release, so the
+    # exchange and the third collection wait for its end.
+    b.hold(second - PROBE_DRAIN_ARM, CAL_RECORD, 2, 32)
+    release = second + tm.CAL_REPORT_CYCLES + 700
+    leave = second + PROBE_DRAIN_READS
+    probe_cal_leave(bus, leave, 0x9A, reps=3)
+    bus.wait(40)
+    probe_cal_reads(bus, tm.REG_STATUS, tm.REG_CAL_HITS, tm.REG_IRQ_STATUS)
+    bus.irq()
+    last = slot_pairs(b, leave + 100, 3, 400, b.rng.uniform(1e6, 30e6, 3), b.rng.uniform(0.1, 0.9, 3))
+    b.tready(release, 1)
+    probe_cal_drain_held(bus, release + 32 + 120)
+    bus.until(last + PROBE_JOB_GAP + PROBE_DRAIN_AFTER)
+    probe_cal_reads(bus, tm.REG_STATUS, "hits_low", tm.REG_IRQ_STATUS)
+    b.end = bus.at + 100
+
+
+def probe_cal_drain_mid(b):
+    """Holds inside the line 0 and line 1 records, the line 2 record undisturbed."""
+    bus, end = probe_cal_drain_start(b)
+    b.hold(end - PROBE_DRAIN_ARM, CAL_RECORD, 0, 128)
+    probe_cal_drain_held(bus, end + 300)
+
+    # Releasing the first hold arms the second, on the last beat of line 1
+    resume = end + tm.CAL_REPORT_CYCLES
+    b.hold(resume, CAL_RECORD, 1, 1)
+    release = resume + 1_000
+    probe_cal_drain_held(bus, resume + 600, release - 100)
+    b.tready(release, 1)
+
+    # Line 2 needs 257 clocks and more from the release
+    probe_cal_drain_held(bus, release + 100, release + 257 + PROBE_DRAIN_AFTER)
+    probe_cal_drain_after(b, bus, 0x9E)
+
+
 def case_list(profiles):
     cases = [
         ("mode0_rise", "rise time on the linear table", case_mode_rise),
@@ -5588,6 +5738,19 @@ def case_list(profiles):
          cal_record_backpressure),
         ("probe_cal_pass_drain", "STATUS and CAL_DONE while the last beats of a pass are held",
          probe_cal_pass_drain),
+        ("probe_cal_drain_last1", "pass held on the last beat of the line 2 record",
+         lambda b: probe_cal_drain_hold(b, 1, 1_000, 0x81)),
+        ("probe_cal_drain_last20", "pass held with 20 beats of the line 2 record to go",
+         lambda b: probe_cal_drain_hold(b, 20, 2_000, 0x82)),
+        ("probe_cal_drain_last32", "pass held with 32 beats of the line 2 record to go",
+         lambda b: probe_cal_drain_hold(b, 32, 4_000, 0x83)),
+        ("probe_cal_drain_job_start", "job leaving and ending while the end of a pass is held",
+         probe_cal_drain_job_start),
+        ("probe_cal_drain_job_end", "job leaving in a pass and ending while its end is held",
+         probe_cal_drain_job_end),
+        ("probe_cal_drain_continuous", "continuous calibration with the end of its passes held",
+         probe_cal_drain_continuous),
+        ("probe_cal_drain_mid", "holds inside the line 0 and line 1 records", probe_cal_drain_mid),
     ]
     builds = {"random_linear": (10, 16), "probe_regs_value_limit": (16, 16)}
     for seed, (name, title, function) in enumerate(cases, 1):

@@ -128,6 +128,7 @@ class Output:
     meta_tap: dict = field(default_factory=dict)
     meta_sync: dict = field(default_factory=dict)
     errors: list = field(default_factory=list)
+    holds: list = field(default_factory=list)
     done: int = None
 
 
@@ -154,6 +155,8 @@ def read_output(path):
                 out.meta_tap[(int(words[2]), int(words[3]), int(words[4]))] = int(words[5])
             elif key == "meta" and words[1] == "sync":
                 out.meta_sync[(words[2], int(words[3]), int(words[4]))] = int(words[5])
+            elif key == "hold":
+                out.holds.append(int(words[1]))
             elif key == "error":
                 out.errors.append(raw.strip())
             elif key == "done":

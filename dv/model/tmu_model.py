@@ -5,7 +5,7 @@
 from bisect import bisect_right
 from dataclasses import dataclass, field
 
-from tmu_case import NUM_LINES, irq_mismatches, parse_number, split_records
+from tmu_case import NUM_LINES, Command, irq_mismatches, parse_number, split_records
 from tmu_macro import INFINITY, Macro, decode_word
 import tmu_records as rec
 
@@ -252,11 +252,12 @@ class Calibration:
     finish_at: int = 0
     report: bool = False
     stalled_since: int = None
+    hold_left: int = None
     table: Table = None
 
 
 class Model:
-    def __init__(self, case, out):
+    def __init__(self, case, out, drops=None):
         self.case = case
         self.macro = Macro(case, out)
         self.period = case.period
@@ -298,6 +299,11 @@ class Model:
                 if command.kind == "irq":
                     value = irq_seen.get(command.line_no, (parse_number(command.args[0]),))[0]
                     self.observed[index] = (value, 1)
+        # A TREADY hold drops in the cycle that the run logged, or without a
+        # run at the model's estimate in `drops`
+        self.holds = []
+        self.hold_drops = dict(drops or {})
+        self.observed_holds = out.holds if self.first_beats is not None else None
         self.tready = 1
         self.tready_zero_since = 0
         self.ps_windows = [(0, 8 + PS_SYNC_TO_MAIN + PS_WINDOW_AFTER)]
@@ -394,8 +400,45 @@ class Model:
             else:
                 events.append((cycle, index, command))
                 cursor = cycle
+
+        # A hold keeps TREADY high until its record has `left` beats not yet
+        # accepted, and TREADY is low from the next cycle
+        tready = [(cycle, index, command) for cycle, index, command in events if command.kind == "tready"]
+        for position, (cycle, index, command) in enumerate(tready):
+            if command.args[0] != "hold":
+                continue
+            following = tready[position + 1][0] if position + 1 < len(tready) else INFINITY
+            drop = self.hold_drop(index, cycle, following)
+            kind, mode, left = (parse_number(word) for word in command.args[1:4])
+            self.holds.append((index, cycle, drop, kind, mode, left))
+            if drop < following:
+                args = ["0", "hold", str(left if kind == rec.REC_CAL else 0)]
+                events.append((drop, index, Command(drop, "tready", args, command.line_no)))
         events.sort(key=lambda e: (e[0], e[1]))
         return events
+
+    def hold_drop(self, index, cycle, following):
+        if self.observed_holds is None:
+            return self.hold_drops.get(index, INFINITY)
+        return next((drop for drop in self.observed_holds if cycle < drop < following), INFINITY)
+
+    def hold_pending(self, cycle):
+        """True when a hold on a calibration record is set and has not yet dropped TREADY."""
+        return any(kind == rec.REC_CAL and start <= cycle < drop < INFINITY
+                   for _, start, drop, kind, _, _ in self.holds)
+
+    def estimated_drops(self):
+        """Drop cycle of every hold where the model's own stream leaves its record."""
+        drops = {}
+        for index, start, _, kind, mode, left in self.holds:
+            for record in self.records:
+                header = record.beats[0]
+                if record.start is None or record.start < start:
+                    continue
+                if header >> 60 == kind and header >> 56 & 0xF == mode:
+                    drops[index] = self.accepted(record.start, max(1, len(record.beats) - left), True)
+                    break
+        return drops
 
     # ------------------------------------------------------------------------
     # Top loop
@@ -509,7 +552,9 @@ class Model:
             return
         if kind == "tready":
             value = 0 if args[0] == "0" else 1
-            self.cal_stall(cycle, value)
+            # Only a hold on a calibration record tells the pass how much is left
+            left = parse_number(args[2]) if len(args) == 3 and args[1] == "hold" else 0
+            self.cal_stall(cycle, value, left or None)
             if self.tready and not value:
                 self.tready_zero_since = cycle
             self.tready = value
@@ -835,6 +880,8 @@ class Model:
     def cal_edge_near(self, cycle):
         """True when the last hit or the end of a pass may lie on either side of `cycle`."""
         cal = self.cal
+        if cal.state == "pass" and (cal.hold_left is not None or self.hold_pending(cycle)):
+            return False
         if cal.state == "collect" and cycle >= cal.last and not self.held_from <= cycle < self.held_until:
             if cal.last + (1 << self.hits_log2) - cal.hits - cycle <= CAL_EDGE_MARGIN:
                 return True
@@ -864,7 +911,8 @@ class Model:
                 cal.hits = total
                 self.hits_held = total
                 self.cal_pass(cycle)
-        if cal.state == "pass" and cycle >= cal.finish_at and cal.stalled_since is None:
+        if (cal.state == "pass" and cycle >= cal.finish_at and cal.stalled_since is None
+                and not self.hold_pending(cycle)):
             self.finished = cal.table
             self.cal = Calibration()
             self.raise_now(StatsEvent(0, IRQ_CAL_DONE))
@@ -901,23 +949,31 @@ class Model:
         if report and not self.tready:
             cal.stalled_since = cycle
 
-    def cal_stall(self, cycle, ready):
+    def cal_stall(self, cycle, ready, left=None):
         """Holds a pass with records while TREADY is held low.
 
         A calibration with records is finished only when its last beat has
         been accepted, so every cycle of a stall before the finish moves the
-        finish and the pass bound later by one.
+        finish and the pass bound later by one. A hold on one of the pass's
+        records stops it with `left` beats of that record still to be
+        accepted, wherever the model's own finish lies, and the pass then
+        finishes no earlier than `left` clocks after the stream is ready.
         """
         cal = self.cal
         if cal.state != "pass" or not cal.report:
             return
-        if not ready and cal.stalled_since is None and cycle < cal.finish_at:
+        if not ready and cal.stalled_since is None and (cycle < cal.finish_at or left is not None):
             cal.stalled_since = cycle
+            cal.hold_left = left
         elif ready and cal.stalled_since is not None:
             delay = cycle - cal.stalled_since
             cal.finish_at += delay
             self.pass_limit += delay
+            if cal.hold_left is not None:
+                cal.finish_at = max(cal.finish_at, cycle + cal.hold_left)
+                self.pass_limit = max(self.pass_limit, cal.finish_at)
             cal.stalled_since = None
+            cal.hold_left = None
 
     def swap_at_boundary(self, cycle):
         job = self.job
@@ -951,7 +1007,7 @@ class Model:
         for cycle, _, command in self.commands:
             if command.kind == "tready":
                 word = command.args[0]
-                steps.append((cycle, 1 if word == "1" else 0 if word == "0" else None))
+                steps.append((cycle, 1 if word in ("1", "hold") else 0 if word == "0" else None))
         return steps
 
     def accepted(self, start, beats, hopeful):
@@ -979,6 +1035,7 @@ class Model:
         """Appends a record that starts at `start` and moves the port on. Returns its index."""
         beats = len(record.beats)
         self.port_free = (self.accepted(start[0], beats, True), self.accepted(start[1], beats, False))
+        record.start = start[0]
         self.records.append(record)
         return len(self.records) - 1
 
@@ -1497,4 +1554,15 @@ class Model:
 def predict(case, out):
     model = Model(case, out)
     model.run()
+    # Without a run, each hold is placed on the stream of the previous
+    # prediction, until no drop moves. A drop moves the records after it,
+    # so every hold can take one more round.
+    drops = {}
+    for _ in range(len(model.holds) + 1 if model.observed_holds is None else 0):
+        estimate = model.estimated_drops()
+        if estimate == drops:
+            break
+        drops = estimate
+        model = Model(case, out, drops)
+        model.run()
     return model

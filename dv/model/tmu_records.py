@@ -245,6 +245,7 @@ class Record:
     line: int = 0
     hits_log2: int = 0
     truth: float = None
+    start: int = None
 
     def text(self):
         return header_text(self.beats[0])

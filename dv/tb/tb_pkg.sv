@@ -29,7 +29,8 @@ package tb_pkg;
   typedef enum int {
     READY_NEVER  = 0,
     READY_ALWAYS = 1,
-    READY_RANDOM = 2
+    READY_RANDOM = 2,
+    READY_HOLD   = 3
   } ready_mode_e;
 
   typedef struct {
@@ -241,6 +242,15 @@ package tb_pkg;
           command.value = READY_RANDOM;
           if (!token_number(4, command.data)) return 1'b0;
           if (command.data < 0 || command.data > 256) return 1'b0;
+        end else if (tokens.size() == 7 && tokens[3] == "hold") begin
+          // hold <type> <field> <left>
+          if (!token_numbers(4, 3, values)) return 1'b0;
+          if (values[0] < 0 || values[0] > 15 || values[1] < 0 || values[1] > 15) return 1'b0;
+          if (values[2] < 1) return 1'b0;
+          command.value = READY_HOLD;
+          command.addr  = values[0];
+          command.strb  = values[1];
+          command.data  = values[2];
         end else return 1'b0;
       end
       "reset": begin

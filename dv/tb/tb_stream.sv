@@ -20,19 +20,53 @@ module tb_stream
   logic               last_q;
   longint             beats;
 
+  // Hold target, and the beats of the followed record not yet accepted
+  // (negative while no record is followed)
+  logic        [ 3:0] hold_type;
+  logic        [ 3:0] hold_field;
+  longint             hold_left;
+  longint             hold_remaining;
+  bit                 header_next;
+
   function automatic void init();
-    mode        = READY_ALWAYS;
-    probability = 256;
-    stalled_q   = 1'b0;
-    data_q      = '0;
-    last_q      = 1'b0;
-    beats       = 0;
-    tready_o    = 1'b1;
+    mode           = READY_ALWAYS;
+    probability    = 256;
+    stalled_q      = 1'b0;
+    data_q         = '0;
+    last_q         = 1'b0;
+    beats          = 0;
+    tready_o       = 1'b1;
+    hold_type      = '0;
+    hold_field     = '0;
+    hold_left      = 0;
+    hold_remaining = -1;
+    header_next    = 1'b1;
   endfunction
 
-  function automatic void set_policy(longint mode_value, longint probability_value);
-    mode        = ready_mode_e'(mode_value);
-    probability = int'(probability_value);
+  function automatic void set_policy(longint mode_value, longint amount, longint kind,
+                                     longint field);
+    mode           = ready_mode_e'(mode_value);
+    probability    = int'(amount);
+    hold_type      = 4'(kind);
+    hold_field     = 4'(field);
+    hold_left      = amount;
+    hold_remaining = -1;
+  endfunction
+
+  // The first record whose header is accepted after the hold command is
+  // followed. TREADY falls in the cycle after it is left with hold_left beats.
+  function automatic void follow_hold(longint cycle);
+    if (header_next && hold_remaining < 0) begin
+      if (tdata_i[63:60] == hold_type && tdata_i[59:56] == hold_field) begin
+        hold_remaining = longint'(tdata_i[31:23]);
+      end
+    end else if (hold_remaining > 0) begin
+      hold_remaining--;
+    end
+    if (hold_remaining >= 0 && hold_remaining <= hold_left) begin
+      mode = READY_NEVER;
+      out_line($sformatf("hold %0d", cycle + 1));
+    end
   endfunction
 
   // Called after each clock edge
@@ -40,6 +74,7 @@ module tb_stream
     case (mode)
       READY_NEVER:  tready_o = 1'b0;
       READY_RANDOM: tready_o = (rng_next(RNG_READY) % 256) < longint'(probability);
+      READY_HOLD:   tready_o = 1'b1;
       default:      tready_o = 1'b1;
     endcase
   endfunction
@@ -55,9 +90,17 @@ module tb_stream
       end
     end
 
+    // A main reset cuts the record in flight, so the next beat is a header
+    if (reset_seen) begin
+      header_next    = 1'b1;
+      hold_remaining = -1;
+    end
+
     if (tvalid_i && tready_o) begin
       out_line($sformatf("beat %0d %016x %0d", cycle, tdata_i, tlast_i));
       beats++;
+      if (mode == READY_HOLD) follow_hold(cycle);
+      header_next = tlast_i;
     end
 
     stalled_q = tvalid_i && !tready_o;

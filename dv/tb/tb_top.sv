@@ -213,7 +213,7 @@ module tb_top;
       case (command.op)
         OP_WRITE, OP_WRITE_ERR, OP_WRITE_STRB, OP_READ, OP_READ_ERR: u_apb.start(command);
         OP_TRIGGER: trigger = 1'b1;
-        OP_TREADY: u_stream.set_policy(command.value, command.data);
+        OP_TREADY: u_stream.set_policy(command.value, command.data, command.addr, command.strb);
         OP_RESET_MAIN: schedule_reset(1'b0, cycle, command.value);
         OP_RESET_PS: schedule_reset(1'b1, cycle, command.value);
         OP_IRQ: begin
