@@ -42,7 +42,8 @@ module tmu_cal
   output logic        rec_valid_o,
   output logic [63:0] rec_data_o,
   output logic        rec_last_o,
-  input  logic        rec_ready_i
+  input  logic        rec_ready_i,
+  input  logic        rec_held_i
 );
 
   // ==========================================================================
@@ -121,7 +122,10 @@ module tmu_cal
   assign hit_take      = grant_i && (state_q == CAL_COLLECT);
   assign hits_busy     = (hit_delay_q != '0) || (line_hit_busy != '0);
   assign pass_begin    = (state_q == CAL_DRAIN) && !hits_busy && !swap_pending_q && !stop_i;
-  assign pass_end      = (state_q == CAL_PASS) && (line_done_q == '1);
+
+  // With records the pass also waits until the output FIFO holds none of its
+  // beats, because a calibration ends only when the stream has accepted them.
+  assign pass_end      = (state_q == CAL_PASS) && (line_done_q == '1) && !rec_held_i;
 
   // A stop drops the hits still in the decoder delay and the line pipelines
   // so that none of them reaches a histogram during the clear.
@@ -439,10 +443,13 @@ module tmu_cal
   `TMU_ASSERT(a_rec_one_line, report_q && (state_q == CAL_PASS) |-> $onehot0(line_pass_busy),
               clk_i, rst_ni)
   `TMU_ASSERT(a_done_pulse, done_o |=> !done_o, clk_i, rst_ni)
+  `TMU_ASSERT(a_held_in_pass, rec_held_i |-> (state_q == CAL_PASS) && report_q, clk_i, rst_ni)
+  `TMU_ASSERT(a_end_drained, pass_end |-> !rec_held_i, clk_i, rst_ni)
 
   `TMU_COVER(c_paused, status_o.paused, clk_i, rst_ni)
   `TMU_COVER(c_swap_wait, swap_pending_q && !job_boundary_i, clk_i, rst_ni)
   `TMU_COVER(c_rec_stall, rec_valid_o && !rec_ready_i, clk_i, rst_ni)
+  `TMU_COVER(c_end_held, (state_q == CAL_PASS) && (line_done_q == '1) && rec_held_i, clk_i, rst_ni)
   `TMU_COVER(c_start_in_clear, clearing && start_i && (clear_word_q != '0), clk_i, rst_ni)
   `TMU_COVER(c_stop_collect, stop_i && (state_q == CAL_COLLECT), clk_i, rst_ni)
 

@@ -21,6 +21,7 @@ module tmu_stream_out
   input  logic [63:0] b_data_i,
   input  logic        b_last_i,
   output logic        b_ready_o,
+  output logic        b_held_o,
 
   // AXI4-Stream master
   output logic        tvalid_o,
@@ -30,7 +31,10 @@ module tmu_stream_out
 );
 
   localparam int unsigned BEAT_W = 64;
-  localparam int unsigned ENTRY_W = BEAT_W + 1;
+  localparam int unsigned LAST_BIT = BEAT_W;
+  localparam int unsigned SOURCE_BIT = BEAT_W + 1;
+  localparam int unsigned ENTRY_W = BEAT_W + 2;
+  localparam int unsigned LEVEL_W = $clog2(OUT_FIFO_DEPTH + 1);
   localparam int unsigned PASSED_W = $clog2(CAL_WAIT_BEATS + 1);
   localparam logic [PASSED_W-1:0] PASSED_LIMIT = PASSED_W'(CAL_WAIT_BEATS);
 
@@ -59,6 +63,13 @@ module tmu_stream_out
   // verilator lint_on UNUSEDSIGNAL
   logic         [ ENTRY_W-1:0] fifo_out;
   logic                        fifo_out_valid;
+  logic         [ LEVEL_W-1:0] fifo_level;
+  logic                        pop;
+  logic                        cal_push;
+  logic                        cal_pop;
+  logic         [ LEVEL_W-1:0] cal_held_d;
+  logic         [ LEVEL_W-1:0] cal_held_q;
+  logic                        b_held_q;
 
   // ==========================================================================
   // Record arbitration
@@ -131,22 +142,41 @@ module tmu_stream_out
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
     .in_valid_i (push),
-    .in_data_i  ({sel_last, sel_data}),
+    .in_data_i  ({grant, sel_last, sel_data}),
     .in_ready_o (fifo_in_ready),
     .out_valid_o(fifo_out_valid),
     .out_data_o (fifo_out),
     .out_ready_i(tready_i && rst_ni),
-    // The level is not used, so the pin is left open.
-    // verilator lint_off PINCONNECTEMPTY
-    .level_o    ()
-    // verilator lint_on PINCONNECTEMPTY
+    .level_o    (fifo_level)
   );
 
   // Gated by the reset itself, so TVALID is low from the instant a reset is
   // asserted and not only from the next clock edge.
-  assign tvalid_o = fifo_out_valid && rst_ni;
-  assign tdata_o  = fifo_out[BEAT_W-1:0];
-  assign tlast_o  = tvalid_o && fifo_out[BEAT_W];
+  assign tvalid_o   = fifo_out_valid && rst_ni;
+  assign tdata_o    = fifo_out[BEAT_W-1:0];
+  assign tlast_o    = tvalid_o && fifo_out[LAST_BIT];
+  assign pop        = tvalid_o && tready_i;
+
+  // ==========================================================================
+  // Calibration beats held
+  // ==========================================================================
+  // The calibration unit ends its pass only when none of its beats is left
+  // here, so each entry carries its source and the flag is registered.
+  assign cal_push   = push && (grant == SRC_CAL);
+  assign cal_pop    = pop && (source_e'(fifo_out[SOURCE_BIT]) == SRC_CAL);
+  assign cal_held_d = cal_held_q + LEVEL_W'(cal_push) - LEVEL_W'(cal_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_held_q <= '0;
+      b_held_q   <= 1'b0;
+    end else begin
+      cal_held_q <= cal_held_d;
+      b_held_q   <= (cal_held_d != '0);
+    end
+  end
+
+  assign b_held_o = b_held_q;
 
   // ==========================================================================
   // Assertions
@@ -167,6 +197,15 @@ module tmu_stream_out
   `TMU_ASSERT(a_due_holds_stats, stats_held |-> !a_ready_o, clk_i, rst_ni)
   `TMU_ASSERT(a_due_hist_only, cal_due && !locked_q && a_ready_o |-> a_is_hist, clk_i, rst_ni)
 
+  // Calibration beats held, all of them ahead of any statistics beat
+  `TMU_ASSERT(a_held_depth, cal_held_q <= LEVEL_W'(OUT_FIFO_DEPTH), clk_i, rst_ni)
+  `TMU_ASSERT(a_held_level, cal_held_q <= fifo_level, clk_i, rst_ni)
+  `TMU_ASSERT(a_held_flag, b_held_o == (cal_held_q != '0), clk_i, rst_ni)
+  `TMU_ASSERT(a_held_at_head,
+              (cal_held_q != '0) |-> fifo_out_valid && (source_e'(fifo_out[SOURCE_BIT]) == SRC_CAL),
+              clk_i, rst_ni)
+  `TMU_ASSERT(a_held_pop, cal_pop |-> (cal_held_q != '0), clk_i, rst_ni)
+
   `TMU_COVER(c_both_waiting, !locked_q && a_valid_i && b_valid_i && fifo_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_fifo_full, run_q && !fifo_in_ready, clk_i, rst_ni)
   `TMU_COVER(c_gap_in_record, locked_q && !sel_valid, clk_i, rst_ni)
@@ -176,5 +215,6 @@ module tmu_stream_out
              rst_ni)
   `TMU_COVER(c_cal_due_held, stats_held && a_valid_i && fifo_out_valid, clk_i, rst_ni)
   `TMU_COVER(c_cal_due_hist, cal_due && !locked_q && a_valid_i && a_is_hist, clk_i, rst_ni)
+  `TMU_COVER(c_cal_held_stall, b_held_o && !b_valid_i && !tready_i, clk_i, rst_ni)
 
 endmodule

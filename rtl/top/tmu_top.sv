@@ -123,6 +123,7 @@ module tmu_top
   logic            [             63:0]              cal_rec_data;
   logic                                             cal_rec_last;
   logic                                             cal_rec_ready;
+  logic                                             cal_rec_held;
 
   // measurement path
   logic                                             meas_valid;
@@ -305,7 +306,8 @@ module tmu_top
     .rec_valid_o   (cal_rec_valid),
     .rec_data_o    (cal_rec_data),
     .rec_last_o    (cal_rec_last),
-    .rec_ready_i   (cal_rec_ready)
+    .rec_ready_i   (cal_rec_ready),
+    .rec_held_i    (cal_rec_held)
   );
 
   // ==========================================================================
@@ -361,6 +363,7 @@ module tmu_top
     .b_data_i (cal_rec_data),
     .b_last_i (cal_rec_last),
     .b_ready_o(cal_rec_ready),
+    .b_held_o (cal_rec_held),
     .tvalid_o (tvalid_o),
     .tready_i (tready_i),
     .tdata_o  (tdata_o),

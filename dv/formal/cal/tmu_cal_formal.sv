@@ -19,7 +19,8 @@ module tmu_cal_formal
     input logic                              lookup_idle_i,
     input logic                              lookup_valid_i,
     input logic [NUM_LINES-1:0][COUNT_W-1:0] lookup_count_i,
-    input logic                              rec_ready_i
+    input logic                              rec_ready_i,
+    input logic                              rec_held_i
 );
 
   localparam int unsigned HITS_LOG2 = 16;
@@ -60,7 +61,8 @@ module tmu_cal_formal
       .rec_valid_o   (rec_valid),
       .rec_data_o    (rec_data),
       .rec_last_o    (rec_last),
-      .rec_ready_i   (rec_ready_i)
+      .rec_ready_i   (rec_ready_i),
+      .rec_held_i    (rec_held_i)
   );
 
   // Start from reset

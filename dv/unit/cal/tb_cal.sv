@@ -43,6 +43,7 @@ module tb_cal;
   logic            [         63:0]              rec_data_o;
   logic                                         rec_last_o;
   logic                                         rec_ready_i;
+  logic                                         rec_held_i;
 
   tmu_cal #(
       .HITS_LOG2(H)
@@ -70,7 +71,8 @@ module tb_cal;
       .rec_valid_o   (rec_valid_o),
       .rec_data_o    (rec_data_o),
       .rec_last_o    (rec_last_o),
-      .rec_ready_i   (rec_ready_i)
+      .rec_ready_i   (rec_ready_i),
+      .rec_held_i    (rec_held_i)
   );
 
   initial clk = 1'b0;
@@ -262,6 +264,31 @@ module tb_cal;
     rec_ready_i <= ready_random ? ($urandom_range(2, 0) != 0) : 1'b1;
   end
 
+  // Output buffer of the stream. Every beat taken enters it, and it sends
+  // one beat a cycle unless the drain is stalled or, with random
+  // backpressure, at random. The held flag is registered as in the design.
+  int unsigned buffer_beats;
+  bit          drain_stall;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_beats <= 0;
+      rec_held_i   <= 1'b0;
+    end else begin
+      int unsigned next;
+      next = buffer_beats;
+      if (rec_valid_o && rec_ready_i) begin
+        next++;
+      end
+      if ((buffer_beats != 0) && !drain_stall && (!ready_random || ($urandom_range(3, 0) != 0)))
+      begin
+        next--;
+      end
+      buffer_beats <= next;
+      rec_held_i   <= (next != 0);
+    end
+  end
+
   // ==========================================================================
   // Reference model
   // ==========================================================================
@@ -283,6 +310,7 @@ module tb_cal;
   int unsigned        swap_mark;
   int unsigned        clear_left;
   int unsigned        last_duration;
+  int unsigned        done_mark;
 
   // Lookup expectations, two cycles deep
   bit                 exp_valid       [        2];
@@ -521,6 +549,9 @@ module tb_cal;
                report_expected ? REC_BEATS : 0
                ));
         end
+        if (buffer_beats != 0) begin
+          fail($sformatf("done with %0d record beats still in the stream buffer", buffer_beats));
+        end
         last_duration = cycle - start_cycle;
         if (measure_time && last_duration > TIME_BUDGET) begin
           fail($sformatf("calibration took %0d clocks, budget %0d", last_duration, TIME_BUDGET));
@@ -675,6 +706,7 @@ module tb_cal;
     lookup_mode     = 0;
     sweep_count     = 0;
     ready_random    = 1'b0;
+    drain_stall     = 1'b0;
     report_expected = 1'b1;
     measure_time    = 1'b0;
     burst_rate      = 48;
@@ -755,6 +787,32 @@ module tb_cal;
     sweep();
     measure_time = 1'b0;
     phase_end("time budget with reporting, swap request during the pass");
+
+    // ------------------------------------------------------------------------
+    // Pass held while the stream buffer holds the last record beats
+    // ------------------------------------------------------------------------
+    phase_begin();
+    set_sources(1);
+    cmd_start();
+    wait (ref_waiting);
+    wait (rec_total >= REC_BEATS - 10);
+    drain_stall = 1'b1;
+    done_mark   = done_count;
+    wait (rec_total == REC_BEATS);
+    tick(300);
+    if (done_count != done_mark || !status_o.pass || swap_pending_o || (buffer_beats == 0)) begin
+      fail($sformatf(
+           "pass not held by %0d beats in the stream buffer: status %05b, %0d done",
+           buffer_beats,
+           status_o,
+           done_count - done_mark
+           ));
+    end
+    drain_stall = 1'b0;
+    wait_done(100);
+    wait_swap(20);
+    sweep();
+    phase_end("pass held until the stream buffer has sent the last record beat");
 
     // ------------------------------------------------------------------------
     // Pauses by jobs, stream backpressure, swap waiting for the job end

@@ -69,6 +69,7 @@ module tb_stats;
   logic          [63:0] cal_data;
   logic                 cal_last;
   logic                 cal_ready;
+  logic                 cal_held;
   logic                 tvalid;
   logic                 tready;
   logic          [63:0] tdata;
@@ -106,6 +107,7 @@ module tb_stats;
     .b_data_i (cal_data),
     .b_last_i (cal_last),
     .b_ready_o(cal_ready),
+    .b_held_o (cal_held),
     .tvalid_o (tvalid),
     .tready_i (tready),
     .tdata_o  (tdata),
@@ -621,6 +623,7 @@ module tb_stats;
   // ==========================================================================
   bit          in_record;
   int          remaining;
+  int          cal_buffered;
   bit          from_cal;
   bit          want_hist;
   logic [ 7:0] want_hist_tag;
@@ -630,9 +633,10 @@ module tb_stats;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_record  = 0;
-      want_hist  = 0;
-      held_valid = 0;
+      in_record    = 0;
+      want_hist    = 0;
+      held_valid   = 0;
+      cal_buffered = 0;
       if (tvalid) fail("tvalid high in reset");
       if (res_ready) fail("result_ready high in reset");
       if (cal_ready || rec_ready) fail("record ready high in reset");
@@ -643,6 +647,13 @@ module tb_stats;
       held_valid = tvalid && !tready;
       held_data  = tdata;
       held_last  = tlast;
+
+      // The held flag covers every calibration beat taken up to the last edge
+      // and not yet accepted by the stream
+      if (cal_held != (cal_buffered != 0)) begin
+        fail($sformatf("calibration held flag %0b with %0d beats buffered", cal_held, cal_buffered));
+      end
+      if (cal_valid && cal_ready) cal_buffered++;
 
       if (tvalid && tready) begin
         beat_t expected;
@@ -670,6 +681,7 @@ module tb_stats;
           records_seen++;
         end
         if (from_cal) begin
+          cal_buffered--;
           if (exp_cal.size() == 0) begin
             fail($sformatf("unexpected calibration beat %h", tdata));
           end else begin
