@@ -268,7 +268,7 @@ of every RTL file against the specification, which looked for hangs and data
 corruption and found no hang. Case 8 was found by the random capture-window
 cases. Cases 9 to 11 come from directed corner cases written from the
 specification alone and from a proof, and none of them changed the RTL. Case
-12 was found by a robustness case and is open. Case 13 was found by the reset
+12 was found by a robustness case. Case 13 was found by the reset
 cases of ``test-coarse``. Cases 14 and 15 were found by a probe of calibration
 records against results at the full rate.
 
@@ -443,8 +443,13 @@ records against results at the full rate.
        beats are still held, although section 7.3 finishes a calibration only
        when its last beat has been accepted.
      - minor
-     - Open. The case is listed as a known issue.
-     - ``probe_cal_pass_drain``
+     - Each entry of the output FIFO of ``tmu_stream_out`` carries its source,
+       and the unit counts the calibration beats that it holds. A registered
+       flag of that count goes to ``tmu_cal``, which ends the pass only when
+       the last line is done and no calibration beat is held. The
+       calibration time and the wait bounds of section 11.1 are unchanged.
+     - ``probe_cal_pass_drain``, ``test-cal``, ``test-stats`` (assertions
+       ``a_end_drained``, ``a_held_depth`` and ``a_held_at_head``)
 
 6. Cases of the Retry Review
 ============================

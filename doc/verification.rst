@@ -1096,8 +1096,9 @@ sections and design-review findings that they show.
        against the bounds (``cal-wait``)
      - 11.1, 12
    * - ``probe_cal_pass_drain``
-     - STATUS, IRQ_STATUS and ``irq_o`` while the stream holds the last beats
-       of the line 2 record (known issue)
+     - STATUS, IRQ_STATUS and ``irq_o`` while TREADY is held low over the last
+       beats of the line 2 record (CAL_PASS set, CAL_DONE clear, no exchange),
+       and after the stream has accepted them
      - 5, 7.3
 
 5.2 Full-Size Runs
@@ -1311,7 +1312,9 @@ in the following table.
    * - ``test-cal``
      - calibration
      - histograms and centers against a model, back-to-back hits, pause and
-       resume, swaps at job boundaries, reset in a collection and a pass
+       resume, swaps at job boundaries, reset in a collection and a pass, the
+       pass held until a model of the output buffer has sent its last record
+       beat
    * - ``test-assembler``, ``test-mul``, ``test-div``
      - assembler, multiplier, divider
      - every mode with exact rounding, credit stalls, operand corners against
@@ -1320,8 +1323,9 @@ in the following table.
      - statistics, stream output
      - several jobs with long stalls, extreme deviations, record order,
        calibration records behind results at one in 18 clocks with TREADY
-       high one clock in ten, and the statistics beats taken past a waiting
-       calibration header, at most 57
+       high one clock in ten, the statistics beats taken past a waiting
+       calibration header, at most 57, and the flag of calibration beats held
+       in the output FIFO against the beats taken and sent
 
 ``test-coarse`` drives random levels on the three lines with both clocks
 running and checks every stamp pair against a model of the synchronizers of
