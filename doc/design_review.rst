@@ -270,7 +270,7 @@ of every RTL file against the specification, which looked for hangs and data
 corruption and found no hang. Case 8 was found by the random capture-window
 cases. Cases 9 to 11 come from directed corner cases written from the
 specification alone and from a proof, and none of them changed the RTL. Case
-12 was found by a robustness case and is open. Case 13 was found by the reset
+12 was found by a robustness case. Case 13 was found by the reset
 cases of ``test-coarse``. Cases 14 and 15 were found by a probe of calibration
 records against results at the full rate. Case 16 comes from a reading of the
 SDC and the arbiter proof against the specification.
@@ -446,8 +446,14 @@ SDC and the arbiter proof against the specification.
        beats are still held, although section 7.3 finishes a calibration only
        when its last beat has been accepted.
      - minor
-     - Open. The case is listed as a known issue.
-     - ``probe_cal_pass_drain``
+     - Each entry of the output FIFO of ``tmu_stream_out`` carries its source,
+       and the unit counts the calibration beats that it holds. A registered
+       flag of that count goes to ``tmu_cal``, which ends the pass only when
+       the last line is done and no calibration beat is held. The
+       calibration time and the wait bounds of section 11.1 are unchanged.
+     - ``probe_cal_pass_drain``, the ``probe_cal_drain_*`` cases,
+       ``test-cal``, ``test-stats`` (assertions ``a_end_drained``,
+       ``a_held_depth`` and ``a_held_at_head``)
    * - 16
      - ``clk_ps_i`` 43 ps early at the phase-shifted synchronizers, a
        level-path offset of 260 ps and a 43 ps capture window (304 ps, below
@@ -458,11 +464,13 @@ SDC and the arbiter proof against the specification.
        sampler, and the SDC times the level paths without clock latency.
      - serious
      - Section 4.2 defines the phase of each sampler and the sampler rule
-       \|d\| + \|s\| + w < T/8, with T/32 of s left to the block and 3T/32
-       to the integrator. Section 8 refers to the rule and adds the error of
-       the table's fine time near 7T/8 to its sum. The proof and the
-       testbench model s in both signs.
+       \|d\| + \|s\| + w + e < T/8 (e the fine-table error near 7T/8), with
+       T/32 of s left to the block and 3T/32 to the integrator. The layout
+       report measures the block's part of s on every line at both corners
+       and fails above T/32. The proof and the testbench model s in both
+       signs.
      - ``formal-arbiter`` (fails with s of one step under the old bound),
+       ``pnr-tmu_coarse`` (sampler skew),
        ``test-arbiter``, ``coarse_sampler_skew_early``,
        ``coarse_sampler_skew_late``, ``coarse_sampler_skew_random``
 
