@@ -145,6 +145,9 @@ module tb_top;
   int unsigned main_release_accesses;
   int unsigned ps_release_accesses;
   int unsigned ps_resets_between_clean_pairs;
+  longint      rule_sum_fs;
+  int unsigned skew_limit_early_cases;
+  int unsigned skew_limit_late_cases;
   bit          clean_pair_seen;
   bit          ps_reset_after_clean_pair;
 
@@ -299,6 +302,8 @@ module tb_top;
     main_release_accesses         = 0;
     ps_release_accesses           = 0;
     ps_resets_between_clean_pairs = 0;
+    skew_limit_early_cases        = 0;
+    skew_limit_late_cases         = 0;
     clean_pair_seen               = 1'b0;
     ps_reset_after_clean_pair     = 1'b0;
     u_apb.init();
@@ -338,6 +343,16 @@ module tb_top;
       // presentation at T/8 and the reset action at T/3.
       if (skew_fs <= -period_fs / 12 || skew_fs >= period_fs / 12) begin
         log_error($sformatf("skew %0d fs outside the testbench range of T/12", skew_fs));
+      end
+
+      // Sampler rule within one step of T/64 of its limit, by sign of the skew
+      rule_sum_fs = (offset_fs < 0 ? -offset_fs : offset_fs) + window_fs
+          + (skew_fs < 0 ? -skew_fs : skew_fs);
+      if (rule_sum_fs > period_fs / 8 - period_fs / 64 && skew_fs < 0) begin
+        skew_limit_early_cases++;
+      end
+      if (rule_sum_fs > period_fs / 8 - period_fs / 64 && skew_fs > 0) begin
+        skew_limit_late_cases++;
       end
 
       at_drive   = period_fs / 16;
