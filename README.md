@@ -75,12 +75,14 @@ testbench models it.
 
 ### Release 1.0
 
-This tree holds release 1.0 of the time-measurement unit with one later
-change, the bound on the wait of a calibration record. Every feature above is
-in the RTL and tested at the top level, `make ci` passes, every unit of
-`tmu_top` passes its layout run of `make pnr` (`make pnr-<unit>`) at 360 MHz
-at both corners, and the netlist of `make synth` passes `make gate-sim` and
-`make gate-reset`, on the RTL that the known issues below name.
+This tree holds release 1.0 of the time-measurement unit with later
+changes: the bound on the wait of a calibration record, a calibration that
+finishes only when the stream has accepted the last beat of its records, a
+bound on the phase of the phase-shifted level samplers, and a driving cell on
+every input and a load on every output in the SDC. Every feature above is in
+the RTL and tested at the top level, and `make ci` passes. The layout rows,
+the synthesis and the gate-level runs below say which of them were repeated
+on this tree and which were not.
 The known issues at the end remain. None of them loses or corrupts data or
 hangs the block.
 
@@ -101,9 +103,10 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
 | two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
-| cells after synthesis | | 116,711 and 9 macros, 19,425 um^2 | `make synth` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +170.0 ps and +185.9 ps | `make synth` |
-| top-level cases against the reference model | | 120 of 121 pass, the other a listed known issue | `make test` |
+| cells after synthesis | | 117,202 and 9 macros, 19,491 um^2 | `make synth` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +161.8 ps and +183.3 ps, both on the level window | `make synth` |
+| skew of the phase-shifted level sampler against the main one, every line, slow and fast corner after layout | T/32, 86.8 ps (interface specification, section 4.2) | -31.6 ps and -17.0 ps | `make pnr-tmu_coarse` |
+| top-level cases against the reference model | | 131 of 131 pass | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
 | calibrated case on the synthesized netlist | passes | passes (`gate_cal_prop`, 21 records over 8,390,958 clocks) | `make gate-sim` |
@@ -115,13 +118,15 @@ clocks and no wires. Hold is left to layout there.
 The whole block (about 116,700 cells) is too large for the stock flow in one
 piece, so `make pnr` lays out every unit of `tmu_top` on its own at full size,
 from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on `clk_i` and on the
-quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners. It runs two
+quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners, with a BUFx2
+driving every input and 3.9 fF on every output. It runs two
 units at a time and lists the two largest apart, because each takes about
 13 GB in detailed routing. `scripts/pnr_report.py` fails a run on any negative
-slack, router DRC violation or unrouted net, and on a missing report or
-section or a line it cannot read. The two reset synchronizers of `tmu_top` get
-no run of their own, because they are the same two-flop chain as the
-synchronizers laid out in `tmu_coarse`.
+slack, router DRC violation or unrouted net, on a missing report or section
+or a line it cannot read, and on a run of `tmu_coarse` whose phase-shifted
+sampler skew passes T/32 on any line. The two reset synchronizers of
+`tmu_top` get no run of their own, because they are the same two-flop chain
+as the synchronizers laid out in `tmu_coarse`.
 
 The following units were laid out by `make pnr-<unit>` and checked by
 `scripts/pnr_report.py`. Every run has every net routed and no router DRC
@@ -142,11 +147,14 @@ apart from comments. Slacks are in ps.
 | `tmu_regfile` | this tree | 2,317 | +649.4 | +31.5 | +887.6 | +10.2 | pass |
 
 In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain takes a
-main-domain data flop, and that path has +498 ps of setup slack at WC after
+main-domain data flop, and that path has +491.7 ps of setup slack at WC after
 layout. The hold slack between the two stages of the phase-shifted
-synchronizer is +16.7 ps at BC. The level-port paths of `tmu_coarse` are held
-between 60 ps and 200 ps by the level window of the SDC, and the +5.7 ps WC
-setup slack is on that window.
+synchronizer is +17.4 ps at BC. The level-port paths of `tmu_coarse` are held
+between 60 ps and 200 ps by the level window of the SDC, with the BUFx2
+driver counted, and the +23.3 ps WC setup and +1.0 ps BC hold slacks are on
+that window. The main and the phase-shifted synchronizer of each line take
+the same level net, so the sampler skew of -31.6 ps at WC (-17.0 ps at BC) is
+the clk_ps tree's earlier arrival at its synchronizers.
 
 ### Known issues
 
@@ -178,11 +186,6 @@ setup slack is on that window.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
-- A calibration pass ends when its last beat enters the output buffer, not
-  when the stream takes it, so CAL_PASS clears, CAL_DONE rises and the new
-  table is used while up to 32 beats of its record are still held, against
-  section 7.3 of the interface specification (`probe_cal_pass_drain`, a
-  listed known issue). The record itself is sent whole and in order.
 - The synthesis, gate-level and `tmu_stream_out` layout rows above are of
   the RTL before the bound on the calibration record wait, which changed
   `tmu_stream_out` and added one constant to the package. Yosys elaborates
@@ -428,7 +431,7 @@ RTL of this tree.
 | line and branch coverage, cover points | 90%, every point | 99.7% of lines, 98.9% of branches, 33 of 33 points | `make coverage-ps` |
 | mutants killed or proved equivalent | 30 | 30 (25 killed, 3 proved equal by eqy, 2 waived with reasons) | `make mutants-ps` |
 | cells after synthesis | | 18,168 and 6 macros, 14,083 um^2 | `make synth-ps` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +580.4 ps and +839.5 ps (register to register +1,841.8 ps and +2,206.3 ps) | `make synth-ps` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +546.4 ps and +823.4 ps (register to register +1,841.8 ps and +2,206.3 ps) | `make synth-ps` |
 | case `ps_match_timeout` on the synthesized netlist | passes | passes, 3,099 cycles, 377 vectors and results checked | `make gate-sim-ps` |
 | control outputs known after a reset from X | every bit | 7 of 7 bits | `make gate-reset-ps` |
 
@@ -448,8 +451,9 @@ RTL of this tree.
   the tracker proof and not by a top-level case, and so are a decision and a
   stop taken in one cycle.
 - The layout of the whole block (`make pnr-ps`, from `syn/ps_config.mk` and
-  `syn/ps.sdc`) was started but had not finished when this tree was
-  released, so the block has synthesis figures only.
+  `syn/ps.sdc`) was started on an earlier tree but had not finished, and it
+  has not been run with the port drive and load that the SDC now sets, so
+  the block has synthesis figures only.
 
 ## Documents
 
