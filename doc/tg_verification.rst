@@ -1591,8 +1591,10 @@ It is allowed ``GATE_RESET_TIMEOUT`` seconds (1,800 by default).
 12.3 Results
 ------------
 
-The results in the following table were taken on the netlist of 130,588
-cells and eight macros that ``make synth-tg`` wrote from this tree.
+The ``gate-sim-tg`` result in the following table was taken on the netlist of
+130,588 cells and eight macros that ``make synth-tg`` wrote before the pin
+slice and the register file were split, and the ``gate-reset-tg`` result on
+the netlist of 129,516 cells that it writes from this tree.
 
 .. list-table:: Gate-level results
    :header-rows: 1

@@ -130,21 +130,22 @@ as the synchronizers laid out in `tmu_coarse`.
 
 The following units were laid out by `make pnr-<unit>` and checked by
 `scripts/pnr_report.py`. Every run has every net routed and no router DRC
-violation. The RTL column says whether the unit's sources in the run are
-those of this tree. The constraints of every run are those of this tree
-apart from comments. Slacks are in ps.
+violation. Every run is of the unit's RTL in this tree. The SDC column says
+whether the run had the constraints of this tree or those before the driving
+cell and the load of the ports, which differ from them in nothing else.
+Slacks are in ps.
 
-| Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| Unit | SDC | Cells | WC setup | WC hold | BC setup | BC hold | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tmu_stats` | this tree | 38,967 | +953.9 | +40.0 | +1468.2 | +8.8 | pass |
-| `tmu_assembler` | this tree | 37,513 | +958.1 | +30.3 | +1026.9 | +6.5 | pass |
-| `tmu_cal` (nine macros) | this tree | 12,550 | +658.8 | +34.1 | +1038.1 | +3.9 | pass |
-| `tmu_edge_seq` | this tree | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
-| `tmu_stream_out` | this tree | 11,902 | +751.1 | +29.4 | +932.7 | +7.9 | pass |
-| `tmu_job_queue` | this tree | 4,760 | +1046.2 | +31.9 | +1543.1 | +13.7 | pass |
-| `tmu_coarse` | this tree | 4,172 | +5.7 | +15.0 | +105.8 | +6.7 | pass |
-| `tmu_therm_decoder` | this tree | 4,100 | +1285.9 | +26.7 | +1626.1 | +7.0 | pass |
-| `tmu_regfile` | this tree | 2,317 | +649.4 | +31.5 | +887.6 | +10.2 | pass |
+| `tmu_stats` | before drive and load | 38,967 | +953.9 | +40.0 | +1468.2 | +8.8 | pass |
+| `tmu_assembler` | before drive and load | 37,513 | +958.1 | +30.3 | +1026.9 | +6.5 | pass |
+| `tmu_cal` (nine macros) | this tree | 12,029 | +709.7 | +32.7 | +1009.7 | +8.6 | pass |
+| `tmu_edge_seq` | before drive and load | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
+| `tmu_stream_out` | this tree | 12,398 | +677.5 | +51.0 | +901.0 | +17.9 | pass |
+| `tmu_job_queue` | this tree | 4,759 | +1111.1 | +21.5 | +1539.1 | +7.0 | pass |
+| `tmu_coarse` | this tree | 4,179 | +23.3 | +23.3 | +114.7 | +1.0 | pass |
+| `tmu_therm_decoder` | this tree | 4,097 | +1282.4 | +29.0 | +1626.0 | +7.4 | pass |
+| `tmu_regfile` | this tree | 2,307 | +631.3 | +32.0 | +880.5 | +9.6 | pass |
 
 In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain takes a
 main-domain data flop, and that path has +491.7 ps of setup slack at WC after
@@ -186,12 +187,15 @@ the clk_ps tree's earlier arrival at its synchronizers.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
-- The synthesis, gate-level and `tmu_stream_out` layout rows above are of
-  the RTL before the bound on the calibration record wait, which changed
-  `tmu_stream_out` and added one constant to the package. Yosys elaborates
-  every other unit of this tree to the same design as in those runs. A new
-  layout of `tmu_stream_out`, a new synthesis and new gate-level runs were
-  started but had not finished when this tree was released.
+- `tmu_stats`, `tmu_assembler` and `tmu_edge_seq` were not laid out again
+  with the driving cell and the load that the SDC now sets on the ports, so
+  their rows are of the earlier constraints. Their RTL did not change. A run
+  of `tmu_assembler` with the new constraints was stopped twice in detailed
+  routing, first when the machine ran out of memory beside the other runs
+  and then to free memory for the CI run, after its first routing pass had
+  left 3,648 violations. The runs of `tmu_stats` and `tmu_edge_seq` were
+  stopped for the same reason. With the new constraints the whole block
+  meets setup after synthesis (`make synth`).
 
 ## Timing generator
 
@@ -261,19 +265,21 @@ RTL of this tree.
 | calibration time, 64 samples, CAL_PERIOD 12 | 65,536 clocks | 52,274 clocks | `make target-tg-cal` |
 | top-level cases against the reference model | | 99 of 99 pass | `make test-tg` |
 | trigger pulses against the model, in every case with TRIG vectors | the t0 cycle of every TRIG vector | exact in every case, 9 `tg_trig_*` cases among them | `make test-tg` |
-| line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points, measured before the trigger output and the split. After the split the same figures, with three long cases stopped by the 600 s case time-out of that run on a loaded machine | `make coverage-tg` |
+| line and branch coverage, cover points | 90%, every point | 100% of lines and branches, 41 of 41 cover points | `make coverage-tg` |
 | proofs of the event queue, result unit and issue loop | | 3 of 3 pass, unbounded (k-induction) | `make formal` (`formal-tg-*`) |
-| mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons), measured before the trigger output and the split. The 13 rows in the pin slice and the register file after the split: 11 killed, 1 proved equal, 1 waived | `make mutants-tg` |
-| cells after synthesis | | 130,588 and 8 macros, 30,434 um^2 | `make synth-tg` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +650.2 ps and +876.5 ps | `make synth-tg` |
+| mutants killed or proved equivalent | 30 | 30 (26 killed, 2 proved equal by eqy, 2 waived with reasons) | `make mutants-tg` |
+| cells after synthesis | | 129,516 and 8 macros, 30,265 um^2 | `make synth-tg` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +612.8 ps and +856.9 ps | `make synth-tg` |
 | case `tg_gate` (every format, both compare modes, a 16-sample calibration, TRIG) on the synthesized netlist | passes | passes, 17,777 cycles, 81 results, 20,712 events and 21 trigger pulses checked | `make gate-sim-tg` |
 | control outputs known after a reset from X | every bit | 58 of 58 bits | `make gate-reset-tg` |
 
-The synthesis and gate-level figures are of the netlist of this tree before
-the pin slice and the register file were split into smaller modules. The
-split changes no logic: eqy proves each of the two units, flattened, equal to
-its form before the split (section 11.1 of the verification plan). The
-synthesis figures are for the whole block before placement, with ideal
+The synthesis and `gate-reset-tg` figures are of this tree. The
+`gate-sim-tg` figures are of the netlist from before the pin slice and the
+register file were split into smaller modules, because that run was not
+repeated on the netlist of this tree. The split changes no logic: eqy proves
+each of the two units, flattened, equal to its form before the split
+(section 11.1 of the verification plan). The synthesis figures are for the
+whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there. Most of the cells are in
 the 48 event queues with their checks and in the per-pin pipelines.
 
@@ -282,15 +288,17 @@ from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
 fast (BC) corners, and checked by `scripts/pnr_report.py`. The event queues
 and edge adders are laid out inside `tmu_tg_pin`. The following runs have
 every net routed and no router DRC violation. Slacks are in ps. The RTL
-column names the tree of each run's sources.
+column names the tree of each run's sources, and the SDC column whether the
+run had the constraints of this tree or those before the driving cell and
+the load of the ports, which differ from them in nothing else.
 
-| Unit | RTL | Cells | WC setup | WC hold | BC setup | BC hold | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tmu_tg_period` | before the trigger output | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
-| `tmu_tg_pin` (one pin, one macro, with `tmu_tg_lanes`) | same logic | 16,879 | +599.4 | +45.3 | +901.1 | +24.5 | pass |
-| `tmu_tg_cal` | same logic | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
-| `tmu_tg_result` | same logic | 8,993 | +989.3 | +67.7 | +1501.4 | +27.3 | pass |
-| `tmu_tg_regs` (with `tmu_tg_record`) | same logic | 8,185 | +247.2 | +36.0 | +702.1 | +20.6 | pass |
+| Unit | RTL | SDC | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tmu_tg_period` | before the trigger output | before drive and load | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
+| `tmu_tg_pin` (one pin, one macro, with `tmu_tg_lanes`) | same logic | before drive and load | 16,879 | +599.4 | +45.3 | +901.1 | +24.5 | pass |
+| `tmu_tg_cal` | same logic | before drive and load | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
+| `tmu_tg_result` | this tree | this tree | 9,002 | +955.7 | +70.6 | +1482.2 | +27.2 | pass |
+| `tmu_tg_regs` (with `tmu_tg_record`) | this tree | this tree | 8,163 | +204.8 | +35.4 | +686.9 | +17.9 | pass |
 
 "Same logic" marks a run whose sources differ from this tree only in ways
 that leave the unit's logic unchanged: the Verible formatting, a renamed
@@ -349,6 +357,12 @@ the block.
   the end, so its whole-block setup and hold figures are not a sign-off. It misses setup at WC by 594.9 ps on 783
   endpoints after placement. The paths behind those endpoints were not
   examined, and every unit passes its own layout with timing repair.
+- Only `tmu_tg_regs` and `tmu_tg_result` were laid out again with the
+  driving cell and the load that `syn/tg.sdc` now sets on the ports. The
+  runs of the other three units were not started, for lack of memory and time
+  beside the measurement unit's runs, so their rows are of the earlier
+  constraints. With the new constraints the whole block meets setup after
+  synthesis (`make synth-tg`).
 - The layout of `tmu_tg_period` in the table is of the RTL before the
   trigger output, which adds one bit to the input FIFO and a pulse register
   at the issue. A run of the unit with the trigger was stopped in detailed
@@ -511,16 +525,13 @@ scripts), with Python 3 and NumPy.
 | `make gate-sim-ps` | the sequencer case `ps_match_timeout` on the netlist of `make synth-ps`, through its testbench |
 | `make gate-reset-ps` | the netlist of `make synth-ps` from unknown state in Icarus, control outputs known after reset |
 
-`.ci/run` on a clean clone with an empty HOME took 67 minutes on 8 cores,
-measured while a layout run and the test runs of other branches held the load
-average between 24 and 70. It failed on three timing generator cases, two of
-which ran past the 600 s case time-out of `make test` under coverage, so the
-coverage runs now give a case four times that limit. That run was of the two
-earlier blocks. A run with the pattern sequencer, on the same loaded machine,
-had not finished after 50 minutes when this tree was released. No run on an
-unloaded machine was made, so the aim of 40 minutes on 8 cores is not shown,
-and under that load every step but `lint` and `elab` took more than 15
-minutes. The mutant runs are the longest steps, because most of their
-mutants rebuild a whole testbench, and the eqy proofs of the sequencer's
-fetch unit take 10 to 20 minutes each.
+`.ci/run` on a clean clone of this tree with an empty HOME passed in 63
+minutes on 8 cores (290 cases passed and the listed known issue of the
+sequencer failed as expected), measured while two layout runs and a
+gate-level simulation shared the machine at a load average of about 25. No
+run on an unloaded machine was made, so the aim of 40 minutes on 8 cores is
+not shown. The longest steps were the timing generator's coverage run
+(63 minutes with one job), the mutant runs (49 to 52 minutes), because most
+of their mutants rebuild a whole testbench, and the proofs (49 minutes with
+one job).
 
