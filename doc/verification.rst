@@ -1728,7 +1728,7 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 9.3 Results
 -----------
 
-The results in the following table were taken on the netlist of 116,711 cells
+The results in the following table were taken on the netlist of 117,202 cells
 and nine macros that ``make synth`` wrote from this tree.
 
 .. list-table:: Gate-level results
@@ -1743,8 +1743,9 @@ and nine macros that ``make synth`` wrote from this tree.
    * - ``gate-sim``
      - pass, 21 records (829 beats) and both APB reads as predicted by the
        model over 8,390,958 clocks
-     - 8 min to build with ``GATE_SIM_JOBS=3`` and 22 min to simulate (about
-       6,400 clocks a second), beside a layout and other builds
+     - about 50 min to build with ``GATE_SIM_JOBS=3`` and 38 min to
+       simulate (about 3,700 clocks a second), both beside layouts and the CI
+       steps at a load average of about 25
    * - ``gate-reset``
      - pass, all 26 control output bits known in the 257 cycles from the
        release

@@ -80,9 +80,9 @@ changes: the bound on the wait of a calibration record, a calibration that
 finishes only when the stream has accepted the last beat of its records, a
 bound on the phase of the phase-shifted level samplers, and a driving cell on
 every input and a load on every output in the SDC. Every feature above is in
-the RTL and tested at the top level, and `make ci` passes. The layout rows,
-the synthesis and the gate-level runs below say which of them were repeated
-on this tree and which were not.
+the RTL and tested at the top level, and `make ci` passes. The synthesis,
+the gate-level runs and the layouts that the SDC column marks were repeated
+on this tree. The other layouts are of the earlier constraints.
 The known issues at the end remain. None of them loses or corrupts data or
 hangs the block.
 
