@@ -177,7 +177,10 @@ the clk_ps tree's earlier arrival at its synchronizers.
   run that stimulus, and signals faster than the minimum times, and check
   only what the specification guarantees for any input (no hang, no lost,
   duplicated or malformed record). A pass waiting for a pending exchange
-  could not be produced from the ports and is not run.
+  could not be produced from the ports and is not run, and neither is a
+  second job queued behind one that ends while the last beats of a
+  calibration record are held, because which table it takes depends on when
+  a statistics bank frees, which the model does not predict.
 - The unit tests (`make unit`) take 13 to 51 s each with `JOBS=2` on a loaded
   machine, almost all of it Verilator's C++ compile, and `test-assembler`,
   `test-stats` and `test-div` stay above the 30 s aimed at. Lighter C++
