@@ -10,6 +10,7 @@ PS_F         := rtl/ps.f
 RTL_SRCS     := $(shell grep -v '^+' $(RTL_F))
 VERILATOR    ?= verilator
 PYTHON       ?= python3
+FLOW_MAKE    := $(MAKE)
 SEED         ?= 1
 JOBS         ?= $(shell nproc)
 
@@ -141,12 +142,18 @@ clean:
 # ----------------------------------------------------------------------------
 SYN_BUILD    := $(abspath $(BUILD))/syn
 SYN_CONFIG   := $(abspath syn/config.mk)
-SYN_FLOW     := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+SYN_FLOW     := MAKEFLAGS= $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
                 WORK_HOME=$(SYN_BUILD) TMU_SRC=$(SYN_BUILD)/src
 SYN_NETLIST  := $(SYN_BUILD)/results/asap7/tmu/base/1_2_yosys.v
 
-.PHONY: synth
+# make synth takes every block, one after the other, and goes on after a failure
+.PHONY: synth synth-tmu
 synth:
+	status=0; \
+	for target in synth-tmu synth-tg synth-ps; do $(MAKE) --no-print-directory $$target || status=1; done; \
+	exit $$status
+
+synth-tmu:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
 	rm -rf $(SYN_BUILD)
 	mkdir -p $(SYN_BUILD)/src $(SYN_BUILD)/sta
@@ -161,7 +168,7 @@ synth:
 
 # Timing generator, the same flow and timing script on its own configuration
 TG_SYN_BUILD := $(abspath $(BUILD))/syn_tg
-TG_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+TG_SYN_FLOW  := MAKEFLAGS= $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
                 WORK_HOME=$(TG_SYN_BUILD) TMU_SRC=$(TG_SYN_BUILD)/src
 
 .PHONY: synth-tg pnr-tg-block pnr-tg-block-place pnr-tg-block-resume
@@ -181,7 +188,7 @@ synth-tg:
 
 # Pattern sequencer, the same flow and timing script on its own configuration
 PS_SYN_BUILD := $(abspath $(BUILD))/syn_ps
-PS_SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
+PS_SYN_FLOW  := MAKEFLAGS= $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
                 WORK_HOME=$(PS_SYN_BUILD) TMU_SRC=$(PS_SYN_BUILD)/src
 
 .PHONY: synth-ps
@@ -199,37 +206,6 @@ synth-ps:
 	sta -no_splash -exit syn/sta.tcl 2>&1 | tee $(PS_SYN_BUILD)/sta.log
 	$(PYTHON) scripts/synth_report.py $(PS_SYN_BUILD) --top tmu_ps_top --nickname ps
 
-# Layout of the whole pattern sequencer
-PS_PNR_HOME  ?= $(abspath $(BUILD))/pnr_ps
-
-.PHONY: pnr-ps
-pnr-ps:
-	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
-	rm -rf $(PS_PNR_HOME)/tmu_ps_top
-	mkdir -p $(PS_PNR_HOME)/tmu_ps_top/src
-	cp -r rtl $(PS_PNR_HOME)/tmu_ps_top/src/
-	git log -1 --format='%H %s' > $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
-	git status --porcelain -- rtl >> $(PS_PNR_HOME)/tmu_ps_top/src/commit.txt
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/ps_config.mk) \
-	  WORK_HOME=$(PS_PNR_HOME)/tmu_ps_top TMU_SRC=$(PS_PNR_HOME)/tmu_ps_top/src finish \
-	  > $(PS_PNR_HOME)/tmu_ps_top/flow.log 2>&1 || { echo "FAIL: flow stopped, see $(PS_PNR_HOME)/tmu_ps_top/flow.log"; exit 1; }
-	$(PYTHON) scripts/pnr_report.py $(PS_PNR_HOME) tmu_ps_top
-
-# Layout of one timing generator unit, for example make pnr-tg-tmu_tg_pin
-TG_PNR_HOME  ?= $(abspath $(BUILD))/pnr_tg
-
-pnr-tg-%:
-	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
-	rm -rf $(TG_PNR_HOME)/$*
-	mkdir -p $(TG_PNR_HOME)/$*/src
-	cp -r rtl $(TG_PNR_HOME)/$*/src/
-	git log -1 --format='%H %s' > $(TG_PNR_HOME)/$*/src/commit.txt
-	git status --porcelain -- rtl >> $(TG_PNR_HOME)/$*/src/commit.txt
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
-	  WORK_HOME=$(TG_PNR_HOME)/$* TG_UNIT=$* TMU_SRC=$(TG_PNR_HOME)/$*/src finish \
-	  > $(TG_PNR_HOME)/$*/flow.log 2>&1 || { echo "FAIL: flow stopped for $*, see $(TG_PNR_HOME)/$*/flow.log"; exit 1; }
-	$(PYTHON) scripts/pnr_report.py $(TG_PNR_HOME) $*
-
 # ----------------------------------------------------------------------------
 # Layout of every unit on ASAP7
 # ----------------------------------------------------------------------------
@@ -243,7 +219,7 @@ pnr-tg-block:
 	cp -r rtl $(TG_PNR_HOME)/block/src/
 	git log -1 --format='%H %s' > $(TG_PNR_HOME)/block/src/commit.txt
 	git status --porcelain -- rtl >> $(TG_PNR_HOME)/block/src/commit.txt
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
 	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src \
 	  POST_GLOBAL_ROUTE_TCL=$(abspath syn/tg_grt_corners.tcl) grt \
 	  > $(TG_PNR_HOME)/block/flow.log 2>&1 || { echo "FAIL: flow stopped, see $(TG_PNR_HOME)/block/flow.log"; exit 1; }
@@ -252,7 +228,7 @@ pnr-tg-block:
 # The same report from placement parasitics, on the placed block of pnr-tg-block
 pnr-tg-block-place:
 	@test -f $(TG_PNR_HOME)/block/results/asap7/tg/base/3_place.odb || { echo "FAIL: no placed block, run pnr-tg-block"; exit 1; }
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
 	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src TG_SYN_DIR=$(abspath syn) \
 	  RUN_SCRIPT=$(abspath syn/tg_place_corners.tcl) RUN_LOG_NAME_STEM=3_place_corners run \
 	  > $(TG_PNR_HOME)/block/place_corners.log 2>&1 || { echo "FAIL: see $(TG_PNR_HOME)/block/place_corners.log"; exit 1; }
@@ -263,7 +239,7 @@ pnr-tg-block-place:
 # flow's timing repair after placement, which take hours at this size
 pnr-tg-block-resume:
 	@test -f $(TG_PNR_HOME)/block/results/asap7/tg/base/2_floorplan.odb || { echo "FAIL: no floorplan, run pnr-tg-block"; exit 1; }
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/tg_config.mk) \
 	  WORK_HOME=$(TG_PNR_HOME)/block TMU_SRC=$(TG_PNR_HOME)/block/src \
 	  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 \
 	  POST_GLOBAL_ROUTE_TCL=$(abspath syn/tg_grt_corners.tcl) grt \

@@ -1,40 +1,77 @@
 # ============================================================================
-# pnr.mk : layout of every unit with the OpenROAD flow on ASAP7
+# pnr.mk : layout of every block on ASAP7 with the OpenROAD flow
 # ============================================================================
 
-# Every unit of tmu_top is laid out alone from syn/config.mk and syn/tmu.sdc.
-# The two reset synchronizers of tmu_top get no run of their own. They are the
-# same two-flop chain as the synchronizers of both clocks in tmu_coarse, and
-# each unit run builds the reset tree behind its own reset port.
-#
-# Two runs share the machine, so the two largest units (tmu_assembler and
-# tmu_stats, about 35,000 cells each) are listed apart.
-PNR_UNITS    := tmu_assembler tmu_job_queue tmu_regfile tmu_therm_decoder tmu_coarse \
-                tmu_edge_seq tmu_cal tmu_stream_out tmu_stats
-PNR_HOME     ?= $(abspath $(BUILD))/pnr
-PNR_SRC      ?= $(CURDIR)
-PNR_PARALLEL ?= 2
-PNR_CONFIG   := $(abspath syn/config.mk)
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+# The measurement unit and the timing generator are past the size that the
+# stock flow takes in one piece, so each of their units is laid out alone at
+# full size. The reset synchronizers of tmu_top get no run of their own,
+# because they are the same two-flop chain as the synchronizers of both
+# clocks in tmu_coarse. One pin slice stands for the eight identical ones of
+# tmu_tg_top. The pattern sequencer is laid out whole.
+PNR_TMU_UNITS := tmu_assembler tmu_stats tmu_edge_seq tmu_cal tmu_stream_out tmu_job_queue \
+                 tmu_coarse tmu_therm_decoder tmu_regfile
+PNR_TG_UNITS  := tmu_tg_period tmu_tg_pin tmu_tg_cal tmu_tg_result tmu_tg_regs tmu_tg_trig
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+PNR_HOME      ?= $(abspath $(BUILD))/pnr
+TG_PNR_HOME   ?= $(abspath $(BUILD))/pnr_tg
+PS_PNR_HOME   ?= $(abspath $(BUILD))/pnr_ps
+PNR_SRC       ?= $(CURDIR)
+
+# ----------------------------------------------------------------------------
+# Lanes
+# ----------------------------------------------------------------------------
+# Two runs share the machine. Detailed routing of the three largest units
+# takes about 9 to 13 GB each, so they stay in one lane, one after the other.
+PNR_LANE_large := pnr-tg-tmu_tg_period pnr-tmu_assembler pnr-tmu_stats
+PNR_LANE_small := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_cal pnr-tg-tmu_tg_trig pnr-tmu_edge_seq \
+                  pnr-tmu_cal pnr-tmu_stream_out pnr-tg-tmu_tg_result pnr-tg-tmu_tg_regs \
+                  pnr-tmu_job_queue pnr-tmu_coarse pnr-tmu_therm_decoder pnr-tmu_regfile
+
+# The flow's own makefile is run serially, because its stages write side
+# files that a parallel make looks for too early. MAKEFLAGS is cleared so
+# that the jobs and -k of this make do not reach it. FLOW_MAKE is the make
+# of the Makefile under another name, so that make -n only prints the line.
+PNR_FLOW      := MAKEFLAGS= TMPDIR=/tmp $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME)
+
+# $(call pnr_run,CONFIG,RUN_FOLDER,UNIT_SETTING)
+define pnr_run
+	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	rm -rf $(2)
+	mkdir -p $(2)/src
+	cp -r $(PNR_SRC)/rtl $(2)/src/
+	git -C $(PNR_SRC) log -1 --format='%H %s' > $(2)/src/commit.txt
+	git -C $(PNR_SRC) status --porcelain -- rtl >> $(2)/src/commit.txt
+	$(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish \
+	  > $(2)/flow.log 2>&1 || { echo "FAIL: flow stopped for $(notdir $(2)), see $(2)/flow.log"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(dir $(2)) $(notdir $(2))
+endef
+
+.PHONY: pnr pnr-ps $(addprefix pnr-,$(PNR_TMU_UNITS)) $(addprefix pnr-tg-,$(PNR_TG_UNITS)) \
+        pnr-lane-large pnr-lane-small
 
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
 	status=0; \
-	$(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
-	$(PYTHON) scripts/pnr_report.py $(PNR_HOME) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory -j 2 pnr-lane-large pnr-lane-small || status=1; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_HOME) $(PNR_TMU_UNITS) || status=1; \
+	$(PYTHON) scripts/pnr_report.py $(TG_PNR_HOME) $(PNR_TG_UNITS) || status=1; \
+	$(PYTHON) scripts/pnr_report.py $(PS_PNR_HOME) tmu_ps_top || status=1; \
 	exit $$status
 
-# The RTL is copied into the run folder first, with the commit it came from,
-# so that a run can be read later against its own sources.
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
-	rm -rf $(PNR_HOME)/$*
-	mkdir -p $(PNR_HOME)/$*/src
-	cp -r $(PNR_SRC)/rtl $(PNR_HOME)/$*/src/
-	git -C $(PNR_SRC) log -1 --format='%H %s' > $(PNR_HOME)/$*/src/commit.txt
-	git -C $(PNR_SRC) status --porcelain -- rtl >> $(PNR_HOME)/$*/src/commit.txt
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(PNR_CONFIG) \
-	  WORK_HOME=$(PNR_HOME)/$* TMU_UNIT=$* TMU_SRC=$(PNR_HOME)/$*/src finish \
-	  > $(PNR_HOME)/$*/flow.log 2>&1 || { echo "FAIL: flow stopped for $*, see $(PNR_HOME)/$*/flow.log"; exit 1; }
-	$(PYTHON) scripts/pnr_report.py $(PNR_HOME) $*
+# A lane goes on after a failed run, so that every unit gets its report
+pnr-lane-large pnr-lane-small: pnr-lane-%:
+	status=0; \
+	for target in $(PNR_LANE_$*); do $(MAKE) --no-print-directory $$target || status=1; done; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_TMU_UNITS)): pnr-%:
+	$(call pnr_run,$(abspath syn/config.mk),$(PNR_HOME)/$*,TMU_UNIT=$*)
+
+$(addprefix pnr-tg-,$(PNR_TG_UNITS)): pnr-tg-%:
+	$(call pnr_run,$(abspath syn/tg_config.mk),$(TG_PNR_HOME)/$*,TG_UNIT=$*)
+
+pnr-ps:
+	$(call pnr_run,$(abspath syn/ps_config.mk),$(PS_PNR_HOME)/tmu_ps_top,)
