@@ -214,7 +214,7 @@ following table.
    * - block
      - its own part of s, from the ports to the two synchronizers of a line:
        the insertion delay of ``clk_ps_i`` less that of ``clk_i``, plus the
-       phase-shifted level path less the main level path
+       main level path less the phase-shifted level path
      - \|part of s\| ≤ T/32 (86.8 ps)
    * - integrator
      - \|d\| plus w plus e plus the magnitude of the phase error of

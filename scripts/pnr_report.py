@@ -51,6 +51,8 @@ def sections(path):
     for line in read(path).splitlines():
         if line.startswith("==== "):
             name = line[5:]
+            if name in parts:
+                raise Miss(f"{path}: section '{name}' twice")
             parts[name] = []
         elif name is None:
             raise Miss(f"{path}: text before the first section")
@@ -89,7 +91,9 @@ def check_unit(run):
         if len(found) == 1:
             stage = found[0].relative_to(run / "logs")
     logs, reports = (run / kind / stage for kind in ("logs", "reports"))
-    row = {"commit": read(run / "src" / "commit.txt")[:7] or "(empty)",
+    # A run whose RTL or implementation files differed from its commit is marked
+    commit = read(run / "src" / "commit.txt").splitlines() or ["(empty)"]
+    row = {"commit": commit[0][:7] + ("+" if len(commit) > 1 else ""),
            "cells": metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell"),
            "area": float(metric(logs / "6_report.json", "finish__design__instance__area")),
            "die area": float(metric(logs / "6_report.json", "finish__design__die__area")),

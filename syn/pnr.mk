@@ -23,10 +23,10 @@ PNR_SRC       ?= $(CURDIR)
 # ----------------------------------------------------------------------------
 # Lanes
 # ----------------------------------------------------------------------------
-# Two runs share the machine. Detailed routing of the three largest units
-# takes about 9 to 13 GB each, so they stay in one lane, one after the other.
-PNR_LANE_large := pnr-tg-tmu_tg_period pnr-tmu_assembler pnr-tmu_stats
-PNR_LANE_small := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_cal pnr-tg-tmu_tg_trig pnr-tmu_edge_seq \
+# Two runs share the machine. Detailed routing of the four largest runs takes
+# 9 to 14 GB each, so they stay in one lane, one after the other.
+PNR_LANE_large := pnr-ps pnr-tg-tmu_tg_period pnr-tmu_assembler pnr-tmu_stats
+PNR_LANE_small := pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_cal pnr-tg-tmu_tg_trig pnr-tmu_edge_seq \
                   pnr-tmu_cal pnr-tmu_stream_out pnr-tg-tmu_tg_result pnr-tg-tmu_tg_regs \
                   pnr-tmu_job_queue pnr-tmu_coarse pnr-tmu_therm_decoder pnr-tmu_regfile
 
@@ -43,7 +43,7 @@ define pnr_run
 	mkdir -p $(2)/src
 	cp -r $(PNR_SRC)/rtl $(2)/src/
 	git -C $(PNR_SRC) log -1 --format='%H %s' > $(2)/src/commit.txt
-	git -C $(PNR_SRC) status --porcelain -- rtl >> $(2)/src/commit.txt
+	git -C $(PNR_SRC) status --porcelain -- rtl syn >> $(2)/src/commit.txt
 	$(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish \
 	  > $(2)/flow.log 2>&1 || { echo "FAIL: flow stopped for $(notdir $(2)), see $(2)/flow.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(dir $(2)) $(notdir $(2))
