@@ -21,14 +21,20 @@ PS_PNR_HOME   ?= $(abspath $(BUILD))/pnr_ps
 PNR_SRC       ?= $(CURDIR)
 
 # ----------------------------------------------------------------------------
-# Lanes
+# Jobs and the routing lock
 # ----------------------------------------------------------------------------
-# Two runs share the machine. Detailed routing of the four largest runs takes
-# 9 to 14 GB each, so they stay in one lane, one after the other.
-PNR_LANE_large := pnr-ps pnr-tg-tmu_tg_period pnr-tmu_assembler pnr-tmu_stats
-PNR_LANE_small := pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_cal pnr-tg-tmu_tg_trig pnr-tmu_edge_seq \
-                  pnr-tmu_cal pnr-tmu_stream_out pnr-tg-tmu_tg_result pnr-tg-tmu_tg_regs \
-                  pnr-tmu_job_queue pnr-tmu_coarse pnr-tmu_therm_decoder pnr-tmu_regfile
+# PNR_JOBS runs share the machine. Detailed routing of the four largest runs
+# takes 9 to 14 GB each, the other stages and the routing of the other units
+# a few GB, so the four take PNR_LOCK for detailed routing, one at a time,
+# while the other runs go on. PNR_ORDER starts a large and a small run in
+# turn, the largest first.
+PNR_JOBS      ?= 3
+PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats
+PNR_LOCK      ?= $(abspath $(BUILD))/pnr_route.lock
+PNR_ORDER     := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_period pnr-tmu_edge_seq \
+                 pnr-tmu_assembler pnr-tmu_cal pnr-tmu_stats pnr-tmu_stream_out pnr-tg-tmu_tg_cal \
+                 pnr-tg-tmu_tg_result pnr-tg-tmu_tg_regs pnr-tg-tmu_tg_trig pnr-tmu_job_queue \
+                 pnr-tmu_coarse pnr-tmu_therm_decoder pnr-tmu_regfile
 
 # The flow's own makefile is run serially, because its stages write side
 # files that a parallel make looks for too early. MAKEFLAGS is cleared so
@@ -44,27 +50,25 @@ define pnr_run
 	cp -r $(PNR_SRC)/rtl $(2)/src/
 	git -C $(PNR_SRC) log -1 --format='%H %s' > $(2)/src/commit.txt
 	git -C $(PNR_SRC) status --porcelain -- rtl syn >> $(2)/src/commit.txt
-	$(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish \
+	{ $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) grt && \
+	  $(if $(filter $(notdir $(2)),$(PNR_BIG)),flock $(PNR_LOCK)) \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) route && \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish; } \
 	  > $(2)/flow.log 2>&1 || { echo "FAIL: flow stopped for $(notdir $(2)), see $(2)/flow.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(dir $(2)) $(notdir $(2))
 endef
 
-.PHONY: pnr pnr-ps $(addprefix pnr-,$(PNR_TMU_UNITS)) $(addprefix pnr-tg-,$(PNR_TG_UNITS)) \
-        pnr-lane-large pnr-lane-small
+.PHONY: pnr pnr-ps $(addprefix pnr-,$(PNR_TMU_UNITS)) $(addprefix pnr-tg-,$(PNR_TG_UNITS))
 
+# -k so that every unit gets its report after a failed run
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
+	mkdir -p $(dir $(PNR_LOCK))
 	status=0; \
-	$(MAKE) --no-print-directory -j 2 pnr-lane-large pnr-lane-small || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_ORDER) || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_HOME) $(PNR_TMU_UNITS) || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(TG_PNR_HOME) $(PNR_TG_UNITS) || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(PS_PNR_HOME) tmu_ps_top || status=1; \
-	exit $$status
-
-# A lane goes on after a failed run, so that every unit gets its report
-pnr-lane-large pnr-lane-small: pnr-lane-%:
-	status=0; \
-	for target in $(PNR_LANE_$*); do $(MAKE) --no-print-directory $$target || status=1; done; \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_TMU_UNITS)): pnr-%:
