@@ -138,7 +138,7 @@ clean:
 	rm -rf $(BUILD)
 
 # ----------------------------------------------------------------------------
-# Synthesis and static timing of the full-size block on ASAP7
+# Synthesis and static timing of the full-size blocks on ASAP7
 # ----------------------------------------------------------------------------
 SYN_BUILD    := $(abspath $(BUILD))/syn
 SYN_CONFIG   := $(abspath syn/config.mk)
@@ -207,7 +207,7 @@ synth-ps:
 	$(PYTHON) scripts/synth_report.py $(PS_SYN_BUILD) --top tmu_ps_top --nickname ps
 
 # ----------------------------------------------------------------------------
-# Layout of every unit on ASAP7
+# Layout of every block on ASAP7
 # ----------------------------------------------------------------------------
 include syn/pnr.mk
 

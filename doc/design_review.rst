@@ -314,7 +314,7 @@ SDC and the arbiter proof against the specification.
      - minor
      - Both were cut to short readers of the tools' own reports that keep
        every failure they had.
-     - ``make coverage``, ``make synth``
+     - ``make coverage``, ``make synth-tmu``
    * - 4
      - The phase-shifted domain synchronized the main reset from the main
        reset tree itself. After clock-tree and reset buffering, the tree's
@@ -322,7 +322,7 @@ SDC and the arbiter proof against the specification.
      - moderate
      - The synchronizer takes a main-domain data flop that is reset with the
        domain and set in the first cycle after it.
-     - ``make pnr`` (``tmu_coarse``), ``main_reset_alone``,
+     - ``make pnr-tmu_coarse``, ``main_reset_alone``,
        ``main_reset_mid``, ``test-coarse``
    * - 5
      - The synthesized netlist started from unknown state kept ``tlast_o``

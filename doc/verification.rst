@@ -1621,7 +1621,7 @@ their reasons in ``dv/coverage/exclusions.txt``.
 9. Gate-Level Checks
 ====================
 
-Two checks run on the netlist that ``make synth`` writes
+Two checks run on the netlist that ``make synth-tmu`` writes
 (``build/syn/results/asap7/tmu/base/1_2_yosys.v``), which is synthesized at
 the shipped sizes (COARSE_W 24, CAL_HITS_LOG2 23). ``make gate`` runs both,
 and neither runs synthesis. The standard cells are simulated with the RVT
@@ -1729,7 +1729,7 @@ cycle and the number of cycles in which it was unknown. ``prdata_o`` and
 -----------
 
 The results in the following table were taken on the netlist of 117,202 cells
-and nine macros that ``make synth`` wrote from this tree.
+and nine macros that ``make synth-tmu`` wrote from this tree.
 
 .. list-table:: Gate-level results
    :header-rows: 1

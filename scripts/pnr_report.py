@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_report.py : pass or miss of each unit layout
+# pnr_report.py : pass or miss of each layout run
 # ============================================================================
 
 import json

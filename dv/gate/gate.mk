@@ -16,7 +16,7 @@ ICARUS             ?= iverilog
 # of dv/gate/tmu_top.sv into a warning, so that check is made an error again.
 GATE_VFLAGS        ?= -Wno-SPECIFYIGN -Werror-USERFATAL
 
-# The netlist of make synth is required, not rebuilt here
+# The netlist of make synth-tmu is required, not rebuilt here
 GATE_NEED_NETLIST = \
 	test -d "$(FLOW_HOME)/platforms/asap7" || { echo "FAIL: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }; \
 	test -s $(SYN_NETLIST) || { echo "FAIL: no netlist at $(SYN_NETLIST), run make synth first"; exit 1; }

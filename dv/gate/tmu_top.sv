@@ -36,7 +36,7 @@ module tmu_top
     input  logic [   NUM_LINES-1:0]               line_level_i
 );
 
-  // make synth keeps the parameter defaults of the RTL top
+  // make synth-tmu keeps the parameter defaults of the RTL top
   localparam int unsigned NETLIST_COARSE_W = 24;
   localparam int unsigned NETLIST_CAL_HITS_LOG2 = 23;
 

@@ -103,8 +103,8 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | coarse count of 2^24 clocks | range error | range error | `make target-coarse` |
 | two-channel interval, 50 ns period, reports on | 20 M/s | 20.0 M/s (18.000 clocks per record) | `make target-throughput` |
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
-| cells after synthesis | | 117,202 and 9 macros, 19,491 um^2 | `make synth` |
-| worst setup slack before layout, slow and fast corner | 0 ps or more | +161.8 ps and +183.3 ps, both on the level window | `make synth` |
+| cells after synthesis | | 117,202 and 9 macros, 19,491 um^2 | `make synth-tmu` |
+| worst setup slack before layout, slow and fast corner | 0 ps or more | +161.8 ps and +183.3 ps, both on the level window | `make synth-tmu` |
 | skew of the phase-shifted level sampler against the main one, every line, slow and fast corner after layout | T/32, 86.8 ps (interface specification, section 4.2) | -31.6 ps and -17.0 ps | `make pnr-tmu_coarse` |
 | top-level cases against the reference model | | 131 of 131 pass | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
@@ -116,17 +116,27 @@ The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
 
 The whole block (about 116,700 cells) is too large for the stock flow in one
-piece, so `make pnr` lays out every unit of `tmu_top` on its own at full size,
-from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on `clk_i` and on the
-quarter-period `clk_ps_i` at the slow (WC) and fast (BC) corners, with a BUFx2
-driving every input and 3.9 fF on every output. It runs two
-units at a time and lists the two largest apart, because each takes about
-13 GB in detailed routing. `scripts/pnr_report.py` fails a run on any negative
-slack, router DRC violation or unrouted net, on a missing report or section
+piece, so every unit of `tmu_top` is laid out on its own at full size by
+`make pnr-<unit>`, from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on
+`clk_i` and on the quarter-period `clk_ps_i` at the slow (WC) and fast (BC)
+corners, with a BUFx2 driving every input and 3.9 fF on every output.
+`scripts/pnr_report.py` fails a run on any negative slack, router DRC
+violation or unrouted net, on a missing report, a missing or repeated section
 or a line it cannot read, and on a run of `tmu_coarse` whose phase-shifted
 sampler skew passes T/32 on any line. The two reset synchronizers of
 `tmu_top` get no run of their own, because they are the same two-flop chain
 as the synchronizers laid out in `tmu_coarse`.
+
+`make pnr` lays out the nine units of `tmu_top`, the six units of
+`tmu_tg_top` and the whole `tmu_ps_top`, three runs at a time (`PNR_JOBS`).
+Detailed routing of the four largest runs (`tmu_ps_top`, `tmu_tg_period`,
+`tmu_assembler` and `tmu_stats`) takes 9 to 14 GB each, so these four take a
+lock for that stage and are routed one at a time while the other runs go on.
+A failed run does not stop the others. `make pnr` then checks the build
+folders of all three blocks with `scripts/pnr_report.py` and fails if any run
+or report failed. Every run records its commit in `src/commit.txt`, together
+with any change under `rtl` or `syn` that was not committed, and the report
+marks the commit of such a run with "+".
 
 The following units were laid out by `make pnr-<unit>` and checked by
 `scripts/pnr_report.py`. Every run has every net routed and no router DRC
@@ -198,7 +208,7 @@ the clk_ps tree's earlier arrival at its synchronizers.
   and then to free memory for the CI run, after its first routing pass had
   left 3,648 violations. The runs of `tmu_stats` and `tmu_edge_seq` were
   stopped for the same reason. With the new constraints the whole block
-  meets setup after synthesis (`make synth`).
+  meets setup after synthesis (`make synth-tmu`).
 
 ## Timing generator
 
@@ -286,10 +296,12 @@ whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there. Most of the cells are in
 the 48 event queues with their checks and in the per-pin pipelines.
 
-The units of `tmu_tg_top` are laid out one at a time by `make pnr-tg-<unit>`
+Each unit of `tmu_tg_top` is laid out on its own by `make pnr-tg-<unit>`
 from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
-fast (BC) corners, and checked by `scripts/pnr_report.py`. The event queues
-and edge adders are laid out inside `tmu_tg_pin`. The following runs have
+fast (BC) corners, and checked by `scripts/pnr_report.py`. `make pnr` runs
+all six units (`tmu_tg_period`, `tmu_tg_pin`, `tmu_tg_cal`, `tmu_tg_result`,
+`tmu_tg_regs` and `tmu_tg_trig`) among its runs. The event queues and edge
+adders are laid out inside `tmu_tg_pin`. The following runs have
 every net routed and no router DRC violation. Slacks are in ps. The RTL
 column names the tree of each run's sources, and the SDC column whether the
 run had the constraints of this tree or those before the driving cell and
@@ -467,10 +479,10 @@ RTL of this tree.
   seen against 63), so its full flag and the emitter's hold are covered by
   the tracker proof and not by a top-level case, and so are a decision and a
   stop taken in one cycle.
-- The layout of the whole block (`make pnr-ps`, from `syn/ps_config.mk` and
-  `syn/ps.sdc`) was started on an earlier tree but had not finished, and it
-  has not been run with the port drive and load that the SDC now sets, so
-  the block has synthesis figures only.
+- The layout of the whole block (`make pnr-ps`, also run by `make pnr`, from
+  `syn/ps_config.mk` and `syn/ps.sdc`) was started on an earlier tree but
+  had not finished, and it has not been run with the port drive and load
+  that the SDC now sets, so the block has synthesis figures only.
 
 ## Documents
 
@@ -516,13 +528,14 @@ scripts), with Python 3 and NumPy.
 | `make coverage` | line, branch and cover-point coverage of the measurement unit, over its unit tests and cases |
 | `make coverage-tg` | the same for the timing generator, over its cases and its unit test |
 | `make targets` | the full-size calibration, RMS, coarse-range and throughput runs |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at both corners, fails on negative setup slack |
-| `make pnr` | layout of every unit of `tmu_top` on ASAP7, two at a time, and the report check |
-| `make pnr-<unit>` | layout of one unit, for example `make pnr-tmu_cal` |
+| `make synth` | `synth-tmu`, `synth-tg` and `synth-ps` in turn, fails once all three have run if any of them failed |
+| `make synth-tmu` | OpenROAD flow synthesis of `tmu_top` on ASAP7 and timing at both corners, fails on negative setup slack |
+| `make pnr` | layout of every unit of `tmu_top` and `tmu_tg_top` and of the whole `tmu_ps_top` on ASAP7, three runs at a time, and the report check of all three blocks |
+| `make pnr-<unit>` | layout of one unit of `tmu_top`, for example `make pnr-tmu_cal` |
 | `make gate` | `gate-sim` and `gate-reset` |
-| `make gate-sim` | one calibrated case on the netlist of `make synth`, through the top-level testbench |
+| `make gate-sim` | one calibrated case on the netlist of `make synth-tmu`, through the top-level testbench |
 | `make gate-flops` | the two-state flop models of `gate-sim` against the ASAP7 cells, in Icarus |
-| `make gate-reset` | the netlist of `make synth` from unknown state in Icarus, control outputs known after reset |
+| `make gate-reset` | the netlist of `make synth-tmu` from unknown state in Icarus, control outputs known after reset |
 | `make gate-sim-tg` | the timing generator case `tg_gate` on the netlist of `make synth-tg`, through its testbench |
 | `make gate-reset-tg` | the netlist of `make synth-tg` from unknown state in Icarus, control outputs known after reset |
 | `make gate-sim-ps` | the sequencer case `ps_match_timeout` on the netlist of `make synth-ps`, through its testbench |
