@@ -21,15 +21,16 @@ PS_PNR_HOME   ?= $(abspath $(BUILD))/pnr_ps
 PNR_SRC       ?= $(CURDIR)
 
 # ----------------------------------------------------------------------------
-# Jobs and the routing lock
+# Jobs and the routing locks
 # ----------------------------------------------------------------------------
-# PNR_JOBS runs share the machine. Detailed routing of the four largest runs
-# takes 9 to 14 GB each, the other stages and the routing of the other units
-# a few GB, so the four take PNR_LOCK for detailed routing, one at a time,
-# while the other runs go on. PNR_ORDER starts a large and a small run in
-# turn, the largest first.
+# PNR_JOBS runs share the machine, with at most two of them in detailed
+# routing. That stage takes 7 to 14 GB in the five largest runs and a few GB
+# in the others, so the five take PNR_LOCK_BIG from detailed routing to the
+# end, one at a time, and the other runs take PNR_LOCK for detailed routing.
+# PNR_ORDER starts a large and a small run in turn, the largest first.
 PNR_JOBS      ?= 3
-PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats
+PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats tmu_tg_pin
+PNR_LOCK_BIG  ?= $(abspath $(BUILD))/pnr_route_big.lock
 PNR_LOCK      ?= $(abspath $(BUILD))/pnr_route.lock
 PNR_ORDER     := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_period pnr-tmu_edge_seq \
                  pnr-tmu_assembler pnr-tmu_cal pnr-tmu_stats pnr-tmu_stream_out pnr-tg-tmu_tg_cal \
@@ -40,7 +41,7 @@ PNR_ORDER     := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_period pnr-tmu_edge_seq 
 # files that a parallel make looks for too early. MAKEFLAGS is cleared so
 # that the jobs and -k of this make do not reach it. FLOW_MAKE is the make
 # of the Makefile under another name, so that make -n only prints the line.
-PNR_FLOW      := MAKEFLAGS= TMPDIR=/tmp $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME)
+PNR_FLOW      := env MAKEFLAGS= TMPDIR=/tmp $(FLOW_MAKE) --no-print-directory -C $(FLOW_HOME)
 
 # $(call pnr_run,CONFIG,RUN_FOLDER,UNIT_SETTING)
 define pnr_run
@@ -51,9 +52,10 @@ define pnr_run
 	git -C $(PNR_SRC) log -1 --format='%H %s' > $(2)/src/commit.txt
 	git -C $(PNR_SRC) status --porcelain -- rtl syn >> $(2)/src/commit.txt
 	{ $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) grt && \
-	  $(if $(filter $(notdir $(2)),$(PNR_BIG)),flock $(PNR_LOCK)) \
-	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) route && \
-	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish; } \
+	  $(if $(filter $(notdir $(2)),$(PNR_BIG)), \
+	    flock $(PNR_LOCK_BIG) $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish, \
+	    flock $(PNR_LOCK) $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) route && \
+	    $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish); } \
 	  > $(2)/flow.log 2>&1 || { echo "FAIL: flow stopped for $(notdir $(2)), see $(2)/flow.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(dir $(2)) $(notdir $(2))
 endef
@@ -63,7 +65,6 @@ endef
 # -k so that every unit gets its report after a failed run
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set to the flow scripts"; exit 1; }
-	mkdir -p $(dir $(PNR_LOCK))
 	status=0; \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_ORDER) || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_HOME) $(PNR_TMU_UNITS) || status=1; \
