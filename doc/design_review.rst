@@ -11,8 +11,9 @@ finding below was shown with a concrete failing case. The plan was then fixed,
 and the fix is part of the specification. A second reading of the plan and the
 requirements added the cases of section 3. A case named in the last column is
 a top-level case in ``dv/tests/cases`` unless it names a unit test (``make
-test-<unit>``), a proof (``make formal-<unit>``) or a full-size target run
-(``make target-<name>``).
+test-<unit>``), a proof (``make formal-<unit>``), a full-size target run
+(``make target-<name>``), or a synthesis, layout or gate-level run (``make
+synth-<block>``, ``make pnr-<unit>``, ``make gate-<check>``).
 
 2. Findings of the First Review
 ===============================
@@ -466,11 +467,13 @@ SDC and the arbiter proof against the specification.
      - Section 4.2 defines the phase of each sampler and the sampler rule
        \|d\| + \|s\| + w + e < T/8 (e the fine-table error near 7T/8), with
        T/32 of s left to the block and 3T/32 to the integrator. The layout
-       report measures the block's part of s on every line at both corners
-       and fails above T/32. The proof and the testbench model s in both
-       signs.
+       report of ``tmu_coarse`` measures s on every line at both corners,
+       with the unit's own clock trees, and fails above T/32. The clock
+       trees of the whole block are not laid out, so the block's part of s
+       in ``tmu_top`` is not measured. The proof and the testbench model s
+       in both signs.
      - ``formal-arbiter`` (fails with s of one step under the old bound),
-       ``pnr-tmu_coarse`` (sampler skew),
+       ``make pnr-tmu_coarse`` (sampler skew),
        ``test-arbiter``, ``coarse_sampler_skew_early``,
        ``coarse_sampler_skew_late``, ``coarse_sampler_skew_random``
 

@@ -1582,11 +1582,14 @@ the cases meet the rule with W/2 to spare. The cases at the limit of the rule
 run on a calibrated table, because the error of the linear table near 7T/8
 (about 20 ps on line 1 of the tap profile) adds to the sum of the rule.
 
-The block's own part of s is measured after layout. For every level port of
-``tmu_coarse``, at both corners and both delay kinds, ``syn/pnr_corners.tcl``
-takes the phase of each synchronizer's first stage as its clock arrival less
-its data arrival and writes the phase-shifted phase less the main one, and
-``scripts/pnr_report.py`` fails the run above T/32 or on a missing line.
+The block's own part of s is measured on the layout of ``tmu_coarse`` alone
+(``make pnr-tmu_coarse``), whose clock trees drive only the unit's flops. For
+every level port, at both corners and both delay kinds,
+``syn/pnr_corners.tcl`` takes the phase of each synchronizer's first stage as
+its clock arrival less its data arrival and writes the phase-shifted phase
+less the main one, and ``scripts/pnr_report.py`` fails the run above T/32 or
+on a missing line. No run builds the clock trees of the whole block, so the
+insertion delays that set this part of s in ``tmu_top`` are not measured.
 
 The induction of ``formal-edge-seq`` closes at depth 11 for TIMEOUT up to 15
 as well as up to 255, because its lemmas tie every captured edge of a busy

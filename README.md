@@ -105,7 +105,7 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 | 65,535 repetitions in one job | exact sums | exact | `make test-reps-max` |
 | cells after synthesis | | 117,202 and 9 macros, 19,491 um^2 | `make synth-tmu` |
 | worst setup slack before layout, slow and fast corner | 0 ps or more | +161.8 ps and +183.3 ps, both on the level window | `make synth-tmu` |
-| skew of the phase-shifted level sampler against the main one, every line, slow and fast corner after layout | T/32, 86.8 ps (interface specification, section 4.2) | -31.6 ps and -17.0 ps | `make pnr-tmu_coarse` |
+| skew of the phase-shifted level sampler against the main one, every line, slow and fast corner, on the layout of `tmu_coarse` alone with the unit's own clock trees | T/32, 86.8 ps (interface specification, section 4.2) | -31.6 ps and -17.0 ps | `make pnr-tmu_coarse` |
 | top-level cases against the reference model | | 131 of 131 pass | `make test` |
 | line and branch coverage | 90% | 99.9% of lines, 99.7% of branches | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 (28 killed, 2 proved equal by eqy) | `make mutants` |
@@ -210,6 +210,36 @@ the clk_ps tree's earlier arrival at its synchronizers.
   stopped for the same reason. With the new constraints the whole block
   meets setup after synthesis (`make synth-tmu`).
 
+- The sampler skew in the measured results is that of `tmu_coarse` laid out
+  alone, with the unit's own clock trees. There `clk_i` drives 663 flops and
+  `clk_ps_i` 136. In `tmu_top`, `clk_i` drives 17,480 flops and the nine
+  macros, and `clk_ps_i` drives 138 flops (netlists of the synthesis step of
+  `make pnr-tmu_coarse` and of `make synth-tmu`). The block's part of s
+  (interface specification, section 4.2) depends on the insertion delays of
+  the block's own two trees, so it is not measured. Only a layout of the
+  whole `tmu_top` through clock tree synthesis would measure it, and none has
+  been run.
+- Paths between the units of `tmu_top` are timed after synthesis only. Each
+  unit run gives its ports an input and an output delay of 0.30 T from a flop
+  taken to sit at the unit's own clock insertion delay (`syn/tmu.sdc`), so a
+  path from a flop of one unit to a flop of another can take up to about
+  1.4 T across the two runs, while the block allows it T. A path that also
+  crosses a third unit from an input to an output port can take more (from
+  `tmu_job_queue` through `tmu_edge_seq` and back, 1.8 T). The only logic of
+  `tmu_top` outside its units is the two reset synchronizers, and their trees
+  (6,759 and 136 flops) are laid out in no run. `make synth-tmu` times these
+  paths on the whole block with ideal clocks and no wires. There no path
+  between two `clk_i` flops has less than +1,098.9 ps of setup slack at WC
+  and +1,965.4 ps at BC, and the worst from a flop of one unit to a flop of
+  another is +1,136.8 ps at WC (from `tmu_regfile` to `tmu_cal`). The wire
+  delay and clock skew between units, the hold slack of these paths, and
+  recovery and removal on the reset trees are not measured.
+- In the netlist of `make synth-tmu`, synthesis merges the main-domain flop
+  that starts the main-reset crossing into the phase-shifted domain with the
+  equal `run_q` flop of `tmu_stats`, so in the block that crossing starts in
+  the statistics unit, with +504.6 ps of setup slack at WC and +596.0 ps at
+  BC before layout. The layout figure of the crossing is of `tmu_coarse`
+  alone, with its own flop.
 ## Timing generator
 
 ### Block diagram
@@ -389,6 +419,24 @@ the block.
   issue, so the pulse always comes first. The proof of the issue loop covers
   that wait.
 
+- Paths between the units of `tmu_tg_top` are timed after synthesis only.
+  Each unit run gives its ports an input and an output delay of 0.30 T from
+  a flop taken to sit at the unit's own clock insertion delay (`syn/tg.sdc`),
+  so a path between two units can take up to about 1.4 T across the two
+  runs, while the block allows it T. The abort also crosses `tmu_tg_period`,
+  whose run allows about 0.4 T from `fatal_i` to `abort_o`. The logic of
+  `tmu_tg_top` outside its units is the OR of the 19 error reports other than
+  calibration's into the fatal input of the period generator, the AND of the
+  eight pin-idle flags, and the reset synchronizer with its tree to 10,584
+  flops. No unit run contains it, and its only layout is the placement of the
+  earlier RTL by `make pnr-tg-block` described above, without clock tree,
+  routing or timing repair. `make synth-tg` times these paths on the whole
+  block with ideal clocks and no wires. There the worst setup slack from a
+  flop of one unit to a flop of another is +1,272.9 ps at WC and +2,048.7 ps
+  at BC (from `tmu_tg_period` to the event queues of the pin slices), and no
+  path between two flops of the block has less. The wire delay and clock
+  skew between units, the hold slack of these paths, and recovery and
+  removal on the reset tree are not measured.
 ## Pattern sequencer
 
 ### Block diagram
