@@ -25,15 +25,16 @@ PNR_SRC       ?= $(CURDIR)
 # ----------------------------------------------------------------------------
 # PNR_JOBS runs share the machine, with at most two of them in detailed
 # routing. That stage takes 7 to 14 GB in the five largest runs and a few GB
-# in the others, so the five take PNR_LOCK_BIG from detailed routing to the
-# end, one at a time, and the other runs take PNR_LOCK for detailed routing.
-# PNR_ORDER starts a large and a small run in turn, the largest first.
+# in the others, while every other stage stays near 1 GB. The five take
+# PNR_LOCK_BIG for detailed routing and the others PNR_LOCK, so one of each
+# routes at a time. PNR_ORDER starts a large and a small run in turn, the
+# largest first, so that a large run is ready to route when the lock frees.
 PNR_JOBS      ?= 3
 PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats tmu_tg_pin
 PNR_LOCK_BIG  ?= $(abspath $(BUILD))/pnr_route_big.lock
 PNR_LOCK      ?= $(abspath $(BUILD))/pnr_route.lock
-PNR_ORDER     := pnr-ps pnr-tg-tmu_tg_pin pnr-tg-tmu_tg_period pnr-tmu_edge_seq \
-                 pnr-tmu_assembler pnr-tmu_cal pnr-tmu_stats pnr-tmu_stream_out pnr-tg-tmu_tg_cal \
+PNR_ORDER     := pnr-tg-tmu_tg_period pnr-tmu_edge_seq pnr-ps pnr-tmu_cal pnr-tg-tmu_tg_pin \
+                 pnr-tmu_stream_out pnr-tmu_assembler pnr-tg-tmu_tg_cal pnr-tmu_stats \
                  pnr-tg-tmu_tg_result pnr-tg-tmu_tg_regs pnr-tg-tmu_tg_trig pnr-tmu_job_queue \
                  pnr-tmu_coarse pnr-tmu_therm_decoder pnr-tmu_regfile
 
@@ -52,10 +53,9 @@ define pnr_run
 	git -C $(PNR_SRC) log -1 --format='%H %s' > $(2)/src/commit.txt
 	git -C $(PNR_SRC) status --porcelain -- rtl syn >> $(2)/src/commit.txt
 	{ $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) grt && \
-	  $(if $(filter $(notdir $(2)),$(PNR_BIG)), \
-	    flock $(PNR_LOCK_BIG) $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish, \
-	    flock $(PNR_LOCK) $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) route && \
-	    $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish); } \
+	  flock $(if $(filter $(notdir $(2)),$(PNR_BIG)),$(PNR_LOCK_BIG),$(PNR_LOCK)) \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) route && \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(1) WORK_HOME=$(2) TMU_SRC=$(2)/src $(3) finish; } \
 	  > $(2)/flow.log 2>&1 || { echo "FAIL: flow stopped for $(notdir $(2)), see $(2)/flow.log"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(dir $(2)) $(notdir $(2))
 endef
