@@ -129,9 +129,10 @@ as the synchronizers laid out in `tmu_coarse`.
 
 `make pnr` lays out the nine units of `tmu_top`, the six units of
 `tmu_tg_top` and the whole `tmu_ps_top`, three runs at a time (`PNR_JOBS`).
-Detailed routing of the four largest runs (`tmu_ps_top`, `tmu_tg_period`,
-`tmu_assembler` and `tmu_stats`) takes 9 to 14 GB each, so these four take a
-lock for that stage and are routed one at a time while the other runs go on.
+Detailed routing takes 7 to 14 GB in the five largest runs (`tmu_ps_top`,
+`tmu_tg_period`, `tmu_assembler`, `tmu_stats` and `tmu_tg_pin`) and a few GB
+in the others, and every other stage stays near 1 GB, so one large and one
+other run route at a time, each behind a lock, while the other stages go on.
 A failed run does not stop the others. `make pnr` then checks the build
 folders of all three blocks with `scripts/pnr_report.py` and fails if any run
 or report failed. Every run records its commit in `src/commit.txt`, together
