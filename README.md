@@ -317,15 +317,10 @@ RTL of this tree.
 | case `tg_gate` (every format, both compare modes, a 16-sample calibration, TRIG) on the synthesized netlist | passes | passes, 17,777 cycles, 81 results, 20,712 events and 21 trigger pulses checked | `make gate-sim-tg` |
 | control outputs known after a reset from X | every bit | 58 of 58 bits | `make gate-reset-tg` |
 
-The synthesis and `gate-reset-tg` figures are of this tree. The
-`gate-sim-tg` figures are of the netlist from before the pin slice and the
-register file were split into smaller modules, because that run was not
-repeated on the netlist of this tree. The split changes no logic: eqy proves
-each of the two units, flattened, equal to its form before the split
-(section 11.1 of the verification plan). The synthesis figures are for the
-whole block before placement, with ideal
-clocks and no wires. Hold is left to layout there. Most of the cells are in
-the 48 event queues with their checks and in the per-pin pipelines.
+The synthesis and gate-level figures are of this tree. The synthesis figures
+are for the whole block before placement, with ideal clocks and no wires.
+Hold is left to layout there. Most of the cells are in the 48 event queues
+with their checks and in the per-pin pipelines.
 
 Each unit of `tmu_tg_top` is laid out on its own by `make pnr-tg-<unit>`
 from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
