@@ -508,6 +508,22 @@ RTL of this tree.
 | case `ps_match_timeout` on the synthesized netlist | passes | passes, 3,099 cycles, 377 vectors and results checked | `make gate-sim-ps` |
 | control outputs known after a reset from X | every bit | 7 of 7 bits | `make gate-reset-ps` |
 
+The whole block, below 40,000 cells, is laid out in one piece by `make pnr-ps`
+(also run by `make pnr`) from `syn/ps_config.mk` and `syn/ps.sdc`, at 360 MHz
+at the slow (WC) and fast (BC) corners with a BUFx2 driving every input and
+3.9 fF on every output, and checked by `scripts/pnr_report.py`. The run of
+this tree has every net routed and no router DRC violation. Slacks are in ps.
+
+| Block | Cells | Area (um^2) | Die (um^2) | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tmu_ps_top` (six macros) | 26,060 | 14,779.1 | 37,179.9 | +70.8 | +60.6 | +624.4 | +24.3 | pass |
+
+The cell count is taken at global route and includes the tap cells and the
+buffers that the flow adds. The worst setup path at WC is the APB read from `paddr_i` to
+`prdata_o`, which passes through the block from input to output, so it has
+the clock period less both port delays, and hold repair has put buffers on
+`paddr_i`.
+
 ### Known issues
 
 - The wrap of the 40-bit vector number needs 2^40 vectors, about 1.1·10^12
@@ -523,10 +539,6 @@ RTL of this tree.
   seen against 63), so its full flag and the emitter's hold are covered by
   the tracker proof and not by a top-level case, and so are a decision and a
   stop taken in one cycle.
-- The layout of the whole block (`make pnr-ps`, also run by `make pnr`, from
-  `syn/ps_config.mk` and `syn/ps.sdc`) was started on an earlier tree but
-  had not finished, and it has not been run with the port drive and load
-  that the SDC now sets, so the block has synthesis figures only.
 
 ## Documents
 
