@@ -15,8 +15,12 @@ of eight pins.
   T/256, checks the compare outcomes and returns one pass/fail result per
   vector. Its calibration engine measures the skew of all 48 edge channels
   through the calibration fixture and writes the deskew registers.
+- The pattern sequencer (`tmu_ps_top`) runs a program of 4,096 vector lines
+  with loops, calls and match loops, sends one vector per clock to the
+  timing generator, pairs its pass/fail results with the vectors and
+  captures the failing ones.
 
-Both run on one 360 MHz clock domain (the measurement unit also on a
+All three run on one 360 MHz clock domain (the measurement unit also on a
 quarter-period shifted copy) and share the cells of `rtl/cells`.
 
 ## Time-measurement unit
@@ -81,9 +85,8 @@ finishes only when the stream has accepted the last beat of its records, a
 bound on the phase of the phase-shifted level samplers, and a driving cell on
 every input and a load on every output in the SDC. Every feature above is in
 the RTL and tested at the top level, and `make ci` passes. The synthesis,
-the gate-level runs and the layouts that the SDC column marks were repeated
-on this tree. The other layouts are of the earlier constraints.
-The known issues at the end remain. None of them loses or corrupts data or
+the gate-level runs and the layouts of every unit were repeated on this
+tree. The known issues at the end remain. None of them loses or corrupts data or
 hangs the block.
 
 ### Measured results
@@ -201,16 +204,6 @@ the clk_ps tree's earlier arrival at its synchronizers.
 - The full-size calibration, RMS, coarse-range and throughput runs take about
   30 minutes together, so they are separate make targets (`make targets`) and
   not part of `make ci`.
-- `tmu_stats`, `tmu_assembler` and `tmu_edge_seq` were not laid out again
-  with the driving cell and the load that the SDC now sets on the ports, so
-  their rows are of the earlier constraints. Their RTL did not change. A run
-  of `tmu_assembler` with the new constraints was stopped twice in detailed
-  routing, first when the machine ran out of memory beside the other runs
-  and then to free memory for the CI run, after its first routing pass had
-  left 3,648 violations. The runs of `tmu_stats` and `tmu_edge_seq` were
-  stopped for the same reason. With the new constraints the whole block
-  meets setup after synthesis (`make synth-tmu`).
-
 - The sampler skew in the measured results is that of `tmu_coarse` laid out
   alone, with the unit's own clock trees. There `clk_i` drives 663 flops and
   `clk_ps_i` 136. In `tmu_top`, `clk_i` drives 17,480 flops and the nine
@@ -241,6 +234,7 @@ the clk_ps tree's earlier arrival at its synchronizers.
   the statistics unit, with +504.6 ps of setup slack at WC and +596.0 ps at
   BC before layout. The layout figure of the crossing is of `tmu_coarse`
   alone, with its own flop.
+
 ## Timing generator
 
 ### Block diagram
@@ -327,25 +321,17 @@ from `syn/tg_config.mk` and `syn/tg.sdc`, at 360 MHz at the slow (WC) and
 fast (BC) corners, and checked by `scripts/pnr_report.py`. `make pnr` runs
 all six units (`tmu_tg_period`, `tmu_tg_pin`, `tmu_tg_cal`, `tmu_tg_result`,
 `tmu_tg_regs` and `tmu_tg_trig`) among its runs. The event queues and edge
-adders are laid out inside `tmu_tg_pin`. The following runs have
-every net routed and no router DRC violation. Slacks are in ps. The RTL
-column names the tree of each run's sources, and the SDC column whether the
-run had the constraints of this tree or those before the driving cell and
-the load of the ports, which differ from them in nothing else.
+adders are laid out inside `tmu_tg_pin`. Every run below is of this tree,
+and has every net routed and no router DRC violation. Slacks are in ps.
 
-| Unit | RTL | SDC | Cells | WC setup | WC hold | BC setup | BC hold | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tmu_tg_period` | before the trigger output | before drive and load | 26,232 | +332.5 | +61.6 | +694.7 | +20.7 | pass |
-| `tmu_tg_pin` (one pin, one macro, with `tmu_tg_lanes`) | same logic | before drive and load | 16,879 | +599.4 | +45.3 | +901.1 | +24.5 | pass |
-| `tmu_tg_cal` | same logic | before drive and load | 10,739 | +352.2 | +71.7 | +761.5 | +25.3 | pass |
-| `tmu_tg_result` | this tree | this tree | 9,002 | +955.7 | +70.6 | +1482.2 | +27.2 | pass |
-| `tmu_tg_regs` (with `tmu_tg_record`) | this tree | this tree | 8,163 | +204.8 | +35.4 | +686.9 | +17.9 | pass |
-
-"Same logic" marks a run whose sources differ from this tree only in ways
-that leave the unit's logic unchanged: the Verible formatting, a renamed
-package field, or the module split that eqy proves equal. For every such
-unit, Yosys elaborates the run's sources and this tree's to the same design
-(or eqy proves the two equal, for the split units).
+| Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tmu_tg_period` | 26,388 | +298.4 | +55.1 | +669.9 | +22.2 | pass |
+| `tmu_tg_pin` (one pin, one macro, with `tmu_tg_lanes`) | 16,771 | +613.9 | +44.8 | +910.0 | +18.4 | pass |
+| `tmu_tg_cal` | 10,737 | +361.4 | +73.7 | +762.1 | +25.4 | pass |
+| `tmu_tg_result` | 9,002 | +955.7 | +70.6 | +1482.2 | +27.2 | pass |
+| `tmu_tg_regs` (with `tmu_tg_record`) | 8,163 | +204.8 | +35.4 | +686.9 | +17.9 | pass |
+| `tmu_tg_trig` | 459 | +514.8 | +71.7 | +821.3 | +30.3 | pass |
 
 The whole block was also run through the flow by `make pnr-tg-block` to see
 the wires of the top level, above all the abort of a run (the OR of the
@@ -385,7 +371,7 @@ block with its clock tree or its global routes is given.
 This tree holds release 1.0 of the timing generator. Every feature above is
 in the RTL and tested at the top level against the reference model, `make ci`
 passes, every unit of `tmu_tg_top` passes its layout at 360 MHz at both
-corners (`tmu_tg_period` on its RTL before the trigger output), the whole
+corners (`make pnr`), the whole
 block has been placed with the abort paths above 300 ps of setup slack, and
 the synthesized netlist passes `make gate-sim-tg` and `make gate-reset-tg`.
 The known issues below remain. None of them loses or corrupts data or hangs
@@ -395,26 +381,13 @@ the block.
 
 - The whole block has been placed, but without the flow's timing repair
   after placement, and its clock tree and global route have not been run to
-  the end, so its whole-block setup and hold figures are not a sign-off. It misses setup at WC by 594.9 ps on 783
-  endpoints after placement. The paths behind those endpoints were not
+  the end, so its whole-block setup and hold figures are not a sign-off. It
+  misses setup at WC by 594.9 ps on 783 endpoints after placement. The paths behind those endpoints were not
   examined, and every unit passes its own layout with timing repair.
-- Only `tmu_tg_regs` and `tmu_tg_result` were laid out again with the
-  driving cell and the load that `syn/tg.sdc` now sets on the ports. The
-  runs of the other three units were not started, for lack of memory and time
-  beside the measurement unit's runs, so their rows are of the earlier
-  constraints. With the new constraints the whole block meets setup after
-  synthesis (`make synth-tg`).
-- The layout of `tmu_tg_period` in the table is of the RTL before the
-  trigger output, which adds one bit to the input FIFO and a pulse register
-  at the issue. A run of the unit with the trigger was stopped in detailed
-  routing after more than two hours on a loaded machine and has not been
-  repeated. The whole block with the trigger meets setup after synthesis by
-  +650.2 ps.
 - The top-level cases cannot show that a normal run waits for its last
   trigger pulse, because every result leaves at least LEAD cycles after its
   issue, so the pulse always comes first. The proof of the issue loop covers
   that wait.
-
 - Paths between the units of `tmu_tg_top` are timed after synthesis only.
   Each unit run gives its ports an input and an output delay of 0.30 T from
   a flop taken to sit at the unit's own clock insertion delay (`syn/tg.sdc`),
@@ -433,6 +406,7 @@ the block.
   path between two flops of the block has less. The wire delay and clock
   skew between units, the hold slack of these paths, and recovery and
   removal on the reset tree are not measured.
+
 ## Pattern sequencer
 
 ### Block diagram
