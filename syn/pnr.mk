@@ -24,13 +24,13 @@ PNR_SRC       ?= $(CURDIR)
 # Jobs and the routing locks
 # ----------------------------------------------------------------------------
 # PNR_JOBS runs share the machine, with at most two of them in detailed
-# routing. That stage takes 7 to 14 GB in the five largest runs and a few GB
-# in the others, while every other stage stays near 1 GB. The five take
+# routing. That stage takes 7 to 14 GiB in the six largest runs and 6 GiB at
+# most in the others, while every other stage stays below 2 GiB. The six take
 # PNR_LOCK_BIG for detailed routing and the others PNR_LOCK, so one of each
 # routes at a time. PNR_ORDER starts a large and a small run in turn, the
 # largest first, so that a large run is ready to route when the lock frees.
 PNR_JOBS      ?= 3
-PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats tmu_tg_pin
+PNR_BIG       := tmu_ps_top tmu_tg_period tmu_assembler tmu_stats tmu_tg_pin tmu_cal
 PNR_LOCK_BIG  ?= $(abspath $(BUILD))/pnr_route_big.lock
 PNR_LOCK      ?= $(abspath $(BUILD))/pnr_route.lock
 PNR_ORDER     := pnr-tg-tmu_tg_period pnr-tmu_edge_seq pnr-ps pnr-tmu_cal pnr-tg-tmu_tg_pin \

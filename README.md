@@ -118,52 +118,56 @@ shipped sizes (24-bit coarse counters, 2^23 hits) and the tap profile fixed in
 The synthesis figures are for the whole block before placement, with ideal
 clocks and no wires. Hold is left to layout there.
 
-The whole block (about 116,700 cells) is too large for the stock flow in one
-piece, so every unit of `tmu_top` is laid out on its own at full size by
-`make pnr-<unit>`, from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz on
-`clk_i` and on the quarter-period `clk_ps_i` at the slow (WC) and fast (BC)
+The whole block (117,202 cells after synthesis) is too large for the stock
+flow in one piece, so every unit of `tmu_top` is laid out on its own at full
+size by `make pnr-<unit>`, from `syn/config.mk` and `syn/tmu.sdc`, at 360 MHz
+on `clk_i` and on the quarter-period `clk_ps_i` at the slow (WC) and fast (BC)
 corners, with a BUFx2 driving every input and 3.9 fF on every output.
 `scripts/pnr_report.py` fails a run on any negative slack, router DRC
 violation or unrouted net, on a missing report, a missing or repeated section
 or a line it cannot read, and on a run of `tmu_coarse` whose phase-shifted
-sampler skew passes T/32 on any line. The two reset synchronizers of
-`tmu_top` get no run of their own, because they are the same two-flop chain
-as the synchronizers laid out in `tmu_coarse`.
+sampler skew passes T/32 on any line. The two reset synchronizers of `tmu_top`
+get no run of their own, because they are the same two-flop chain as the
+synchronizers laid out in `tmu_coarse`.
 
-`make pnr` lays out the nine units of `tmu_top`, the six units of
-`tmu_tg_top` and the whole `tmu_ps_top`, three runs at a time (`PNR_JOBS`).
-Detailed routing takes 7 to 14 GB in the five largest runs (`tmu_ps_top`,
-`tmu_tg_period`, `tmu_assembler`, `tmu_stats` and `tmu_tg_pin`) and a few GB
-in the others, and every other stage stays near 1 GB, so one large and one
-other run route at a time, each behind a lock, while the other stages go on.
-A failed run does not stop the others. `make pnr` then checks the build
+`make pnr` lays out the nine units of `tmu_top`, the six units of `tmu_tg_top`
+and the whole `tmu_ps_top`, three runs at a time (`PNR_JOBS`). Detailed
+routing takes 7.3 to 13.8 GiB in the six largest runs (13.8 GiB in
+`tmu_ps_top`, 12.9 GiB in `tmu_stats`, 12.5 GiB in `tmu_assembler`, 8.8 GiB in
+`tmu_tg_period`, 7.7 GiB in `tmu_cal` and 7.3 GiB in `tmu_tg_pin`) and 5.8 GiB
+at most in the others, and every other stage stays below 2 GiB, so one large
+and one other run route at a time, each behind a lock, while the other stages
+go on. A failed run does not stop the others. `make pnr` then checks the build
 folders of all three blocks with `scripts/pnr_report.py` and fails if any run
 or report failed. Every run records its commit in `src/commit.txt`, together
 with any change under `rtl` or `syn` that was not committed, and the report
 marks the commit of such a run with "+".
 
-The following units were laid out by `make pnr-<unit>` and checked by
-`scripts/pnr_report.py`. Every run has every net routed and no router DRC
-violation. Every run is of the unit's RTL in this tree. The SDC column says
-whether the run had the constraints of this tree or those before the driving
-cell and the load of the ports, which differ from them in nothing else.
-Slacks are in ps.
+The layout tables of the three blocks are from one `make pnr` of a clean clone
+on 8 cores and 23 GiB, which passed in 4 h 25 min. In that run `tmu_cal` still
+routed behind the lock of the smaller runs, and its 7.7 GiB then moved it to
+the large ones. The lock decides only when a run routes, not what it routes,
+so the figures stand for this tree.
 
-| Unit | SDC | Cells | WC setup | WC hold | BC setup | BC hold | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tmu_stats` | before drive and load | 38,967 | +953.9 | +40.0 | +1468.2 | +8.8 | pass |
-| `tmu_assembler` | before drive and load | 37,513 | +958.1 | +30.3 | +1026.9 | +6.5 | pass |
-| `tmu_cal` (nine macros) | this tree | 12,029 | +709.7 | +32.7 | +1009.7 | +8.6 | pass |
-| `tmu_edge_seq` | before drive and load | 11,824 | +759.9 | +26.5 | +945.3 | +7.2 | pass |
-| `tmu_stream_out` | this tree | 12,398 | +677.5 | +51.0 | +901.0 | +17.9 | pass |
-| `tmu_job_queue` | this tree | 4,759 | +1111.1 | +21.5 | +1539.1 | +7.0 | pass |
-| `tmu_coarse` | this tree | 4,179 | +23.3 | +23.3 | +114.7 | +1.0 | pass |
-| `tmu_therm_decoder` | this tree | 4,097 | +1282.4 | +29.0 | +1626.0 | +7.4 | pass |
-| `tmu_regfile` | this tree | 2,307 | +631.3 | +32.0 | +880.5 | +9.6 | pass |
+The following units were laid out by `make pnr-<unit>` and checked by
+`scripts/pnr_report.py`. Every run is of this tree, and has every net routed
+and no router DRC violation. Slacks are in ps.
+
+| Unit | Cells | WC setup | WC hold | BC setup | BC hold | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `tmu_stats` | 38,853 | +938.5 | +30.6 | +1421.3 | +6.7 | pass |
+| `tmu_assembler` | 37,423 | +937.2 | +38.4 | +1017.7 | +5.9 | pass |
+| `tmu_cal` (nine macros) | 12,029 | +709.7 | +32.7 | +1009.7 | +8.6 | pass |
+| `tmu_edge_seq` | 11,733 | +727.3 | +29.9 | +929.8 | +7.1 | pass |
+| `tmu_stream_out` | 12,398 | +677.5 | +51.0 | +901.0 | +17.9 | pass |
+| `tmu_job_queue` | 4,759 | +1111.1 | +21.5 | +1539.1 | +7.0 | pass |
+| `tmu_coarse` | 4,179 | +23.3 | +23.3 | +114.7 | +1.0 | pass |
+| `tmu_therm_decoder` | 4,097 | +1282.4 | +29.0 | +1626.0 | +7.4 | pass |
+| `tmu_regfile` | 2,307 | +631.3 | +32.0 | +880.5 | +9.6 | pass |
 
 In `tmu_coarse` the main-reset synchronizer of the phase-shifted domain takes a
-main-domain data flop, and that path has +491.7 ps of setup slack at WC after
-layout. The hold slack between the two stages of the phase-shifted
+main-domain data flop, and that path has +491.7 ps of setup slack at WC in
+the unit's layout. The hold slack between the two stages of the phase-shifted
 synchronizer is +17.4 ps at BC. The level-port paths of `tmu_coarse` are held
 between 60 ps and 200 ps by the level window of the SDC, with the BUFx2
 driver counted, and the +23.3 ps WC setup and +1.0 ps BC hold slacks are on
