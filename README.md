@@ -497,10 +497,10 @@ this tree has every net routed and no router DRC violation. Slacks are in ps.
 | `tmu_ps_top` (six macros) | 26,060 | 14,779.1 | 37,179.9 | +70.8 | +60.6 | +624.4 | +24.3 | pass |
 
 The cell count is taken at global route and includes the tap cells and the
-buffers that the flow adds. The worst setup path at WC is the APB read from `paddr_i` to
-`prdata_o`, which passes through the block from input to output, so it has
-the clock period less both port delays, and hold repair has put buffers on
-`paddr_i`.
+buffers that the flow adds. The worst setup path at WC is the APB read from
+`paddr_i` to `prdata_o`, which passes through the block from input to output,
+so it has the clock period less both port delays, and hold repair has put
+buffers on `paddr_i`.
 
 ### Known issues
 
